@@ -1,0 +1,308 @@
+// =============================================================================
+// zmb_func_arbiter.sv: AHB-Lite read port and macro pin mux
+// =============================================================================
+
+module zmb_func_arbiter
+  import zmb_pkg::*;
+#(
+    parameter int N_MACROS       = 4,
+    parameter int SECTOR_BITS    = 6,
+    parameter int ROW_BITS       = 7,
+    parameter int COL_BITS       = 4,
+    parameter int T_ACC          = 2,
+    parameter int WATCHDOG_LIMIT = 1024
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_hsel,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Byte lanes, high address bits, SEQ versus NONSEQ, size, burst,
+    // protection and write data play no part: whole words are read
+    input  logic       [        31:0]       i_haddr,
+    input  logic       [         1:0]       i_htrans,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            i_hwrite,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [         2:0]       i_hsize,
+    input  logic       [         2:0]       i_hburst,
+    input  logic       [         3:0]       i_hprot,
+    input  logic       [        63:0]       i_hwdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            i_hready,
+    output logic                            o_hreadyout,
+    output logic                            o_hresp,
+    output logic       [        63:0]       o_hrdata,
+    output logic       [         7:0]       o_hrdata_check,
+    input  flash_req_t [N_MACROS-1:0]       i_test_flash,
+    input  logic       [N_MACROS-1:0]       i_yield,
+    output logic       [N_MACROS-1:0]       o_preempt,
+    input  logic       [N_MACROS-1:0]       i_locked,
+    input  logic       [N_MACROS-1:0][63:0] i_spare_map,
+    output flash_req_t [N_MACROS-1:0]       o_flash,
+    input  flash_rsp_t [N_MACROS-1:0]       i_flash
+);
+
+  // ---------------------------------------------------------------------------
+  // Geometry and bus fields
+  // ---------------------------------------------------------------------------
+  localparam int OFFSET_BITS = ROW_BITS + COL_BITS;
+  localparam int WORD_BITS = SECTOR_BITS + OFFSET_BITS;
+  localparam addr_t WORD_MASK = addr_t'((1 << WORD_BITS) - 1);
+
+  localparam int HADDR_WORD_LSB = 3;
+  localparam int HADDR_MACRO_LSB = 20;
+  localparam int HDATA_W = 64;
+
+  localparam int ACCESS_W = (T_ACC > 1) ? $clog2(T_ACC) : 1;
+  localparam int WAIT_W = $clog2(WATCHDOG_LIMIT + 1);
+  localparam logic [ACCESS_W-1:0] ACCESS_LAST = ACCESS_W'(T_ACC - 1);
+  localparam logic [WAIT_W-1:0] WAIT_LAST = WAIT_W'(WATCHDOG_LIMIT - 1);
+
+  // ---------------------------------------------------------------------------
+  // Address phase decode
+  // ---------------------------------------------------------------------------
+  // Kept shallow on purpose: read_hit drives o_preempt and the read flops in
+  // the same cycle as the address phase.
+  logic                         request_valid;
+  addr_t                        request_word;
+  macro_t                       request_macro;
+  logic   [MAX_SECTOR_BITS-1:0] request_sector;
+  logic                         word_in_range;
+  logic   [       N_MACROS-1:0] spare_hit;
+  logic   [       N_MACROS-1:0] read_hit;
+  logic                         read_accept;
+  logic                         error_accept;
+
+  assign request_valid  = i_hsel & i_htrans[1] & i_hready;
+  assign request_word   = i_haddr[HADDR_WORD_LSB+:ADDR_W];
+  assign request_macro  = i_haddr[HADDR_MACRO_LSB+:MACRO_W];
+  assign request_sector = MAX_SECTOR_BITS'(request_word[OFFSET_BITS+:SECTOR_BITS]);
+  assign word_in_range  = (request_word & ~WORD_MASK) == '0;
+
+  for (genvar m = 0; m < N_MACROS; m++) begin : gen_decode
+    assign spare_hit[m] = i_locked[m] & i_spare_map[m][request_sector];
+    assign read_hit[m] = request_valid & i_rst_n & ~i_hwrite & word_in_range
+                       & (request_macro == MACRO_W'(m)) & ~spare_hit[m];
+  end
+
+  assign read_accept  = |read_hit;
+  assign error_accept = request_valid & ~read_accept;
+
+  // ---------------------------------------------------------------------------
+  // Read issue
+  // ---------------------------------------------------------------------------
+  logic                  pending_r;
+  logic                  active_r;
+  macro_t                macro_r;
+  addr_t                 word_r;
+  logic   [ACCESS_W-1:0] access_count_r;
+  logic   [  WAIT_W-1:0] wait_count_r;
+  logic   [N_MACROS-1:0] preempt_r;
+  logic   [N_MACROS-1:0] macro_free;
+  logic   [N_MACROS-1:0] start_hit;
+  logic   [N_MACROS-1:0] start_pending;
+  logic   [N_MACROS-1:0] start;
+  logic                  read_start;
+  logic                  capture;
+  logic                  expire;
+  addr_t                 start_word;
+
+  for (genvar m = 0; m < N_MACROS; m++) begin : gen_start
+    assign macro_free[m] = i_yield[m] & ~i_flash[m].busy;
+    assign start_hit[m] = read_hit[m] & macro_free[m];
+    assign start_pending[m] = i_rst_n & pending_r & (macro_r == MACRO_W'(m)) & macro_free[m];
+    assign start[m] = start_hit[m] | start_pending[m];
+  end
+
+  assign read_start = |start;
+  assign capture    = active_r & (access_count_r == ACCESS_LAST);
+  assign expire     = pending_r & ~|start_pending & (wait_count_r == WAIT_LAST);
+  assign start_word = pending_r ? word_r : request_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r      <= 1'b0;
+      active_r       <= 1'b0;
+      macro_r        <= '0;
+      word_r         <= '0;
+      access_count_r <= '0;
+      wait_count_r   <= '0;
+      preempt_r      <= '0;
+    end else begin
+      pending_r <= (read_accept & ~|start_hit) | (pending_r & ~|start_pending & ~expire);
+      active_r  <= read_start | (active_r & ~capture);
+      preempt_r <= read_hit | (preempt_r & ~{N_MACROS{capture | expire}});
+
+      if (read_accept) begin
+        macro_r <= request_macro;
+        word_r  <= request_word;
+      end
+
+      if (read_start) begin
+        access_count_r <= '0;
+      end else if (active_r) begin
+        access_count_r <= access_count_r + 1'b1;
+      end
+
+      // Counts the cycles an accepted read could not start, address phase included
+      if (read_accept) begin
+        wait_count_r <= WAIT_W'(~|start_hit);
+      end else if (pending_r && !(|start_pending)) begin
+        wait_count_r <= wait_count_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_preempt = ({N_MACROS{i_rst_n}} & preempt_r) | read_hit;
+
+  // ---------------------------------------------------------------------------
+  // Arbiter side of the pin mux
+  // ---------------------------------------------------------------------------
+  // The address and margin flops follow the test channel while it owns the
+  // macro, so handing the pins over never changes them while busy is high.
+  logic    [N_MACROS-1:0] read_r;
+  addr_t   [N_MACROS-1:0] addr_r;
+  margin_e [N_MACROS-1:0] margin_r;
+
+  for (genvar m = 0; m < N_MACROS; m++) begin : gen_pins
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_r[m] <= 1'b0;
+      end else begin
+        read_r[m] <= start[m] | (read_r[m] & ~capture);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (start[m]) begin
+        addr_r[m]   <= start_word;
+        margin_r[m] <= MARGIN_NORMAL;
+      end else if (!i_yield[m]) begin
+        addr_r[m]   <= i_test_flash[m].addr;
+        margin_r[m] <= i_test_flash[m].margin;
+      end else if (!i_rst_n && !i_flash[m].busy) begin
+        addr_r[m]   <= '0;
+        margin_r[m] <= MARGIN_NORMAL;
+      end
+    end
+
+    always_comb begin
+      o_flash[m] = i_test_flash[m];
+      if (i_yield[m]) begin
+        o_flash[m].addr   = addr_r[m];
+        o_flash[m].read   = read_r[m];
+        o_flash[m].margin = margin_r[m];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  data_t selected_rdata;
+  data_t data_r;
+
+  always_comb begin
+    selected_rdata = '0;
+    for (int m = 0; m < N_MACROS; m++) begin
+      if (macro_r == MACRO_W'(m)) begin
+        selected_rdata = i_flash[m].rdata;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      data_r <= selected_rdata;
+    end
+  end
+
+  assign o_hrdata       = data_r[HDATA_W-1:0];
+  assign o_hrdata_check = data_r[DATA_W-1:HDATA_W];
+
+  // ---------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------
+  // These flops have no reset and are loaded every cycle. A data phase that
+  // meets reset turns into the first ERROR cycle at once, so the response
+  // overrides below are combinational from i_rst_n.
+  logic data_wait_r;
+  logic data_okay_r;
+  logic error_first_r;
+  logic error_second_r;
+  logic error_first;
+
+  always_ff @(posedge i_clk) begin
+    data_wait_r    <= i_rst_n & (read_accept | (data_wait_r & ~capture & ~expire));
+    data_okay_r    <= i_rst_n & data_wait_r & capture;
+    error_first_r  <= error_accept | (i_rst_n & data_wait_r & expire);
+    error_second_r <= error_first;
+  end
+
+  assign error_first = error_first_r | (~i_rst_n & (data_wait_r | data_okay_r));
+  assign o_hreadyout = ~(data_wait_r | error_first);
+  assign o_hresp     = error_first | error_second_r;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  if (WATCHDOG_LIMIT < 2 || T_ACC < 1 || WORD_BITS > ADDR_W || SECTOR_BITS > MAX_SECTOR_BITS ||
+      N_MACROS < 1 || N_MACROS > MAX_MACROS) begin : gen_parameter_check
+    $error("zmb_func_arbiter: unsupported parameters");
+  end
+
+  assert property (@(posedge i_clk) !i_rst_n |-> o_preempt == '0)
+  else $error("zmb_func_arbiter: preempt during reset");
+
+  assert property (@(posedge i_clk) o_hresp && !o_hreadyout |=> o_hresp && o_hreadyout)
+  else $error("zmb_func_arbiter: ERROR response shorter than two cycles");
+
+  assert property (@(posedge i_clk) !i_rst_n && !o_hresp |-> o_hreadyout)
+  else $error("zmb_func_arbiter: wait state during reset");
+
+  // Reset is synchronous, so each check below also tests the sampled i_rst_n:
+  // disable iff alone sees the released reset at the edge that ends it.
+  logic                single_claim;
+  logic [N_MACROS-1:0] start_allowed;
+
+  assign single_claim = $onehot0(read_r) && $onehot0(preempt_r);
+
+  for (genvar m = 0; m < N_MACROS; m++) begin : gen_start_allowed
+    assign start_allowed[m] = o_preempt[m] & i_yield[m] & ~i_flash[m].busy;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && data_wait_r |-> !request_valid)
+  else $error("zmb_func_arbiter: transfer accepted during a wait state");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> single_claim)
+  else $error("zmb_func_arbiter: more than one macro claimed");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !(pending_r && active_r))
+  else $error("zmb_func_arbiter: read pending and in flight together");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && (pending_r || active_r) |-> data_wait_r)
+  else $error("zmb_func_arbiter: read without a data phase");
+
+  for (genvar m = 0; m < N_MACROS; m++) begin : gen_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && read_r[m] |-> i_yield[m] && o_preempt[m])
+    else $error("zmb_func_arbiter: read on macro %0d without yield", m);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && !read_r[m] && !start_allowed[m] |=> !read_r[m])
+    else $error("zmb_func_arbiter: read on macro %0d started too early", m);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && o_preempt[m] && i_yield[m] |=> i_yield[m])
+    else $error("zmb_func_arbiter: macro %0d taken back under preempt", m);
+
+    // verilog_format: off
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && read_r[m] ##1 read_r[m] |-> $stable({addr_r[m], margin_r[m]}))
+    else $error("zmb_func_arbiter: address moved during a read on macro %0d", m);
+    // verilog_format: on
+  end
+
+endmodule
