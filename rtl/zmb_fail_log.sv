@@ -1,0 +1,147 @@
+// =============================================================================
+// zmb_fail_log.sv: fail record FIFO with overflow counter
+// =============================================================================
+
+module zmb_fail_log
+  import zmb_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_push,
+    input  fail_record_t                   i_record,
+    input  logic                           i_pop,
+    input  logic                           i_clear,
+    output fail_record_t                   o_head,
+    output logic         [LOG_COUNT_W-1:0] o_count,
+    output logic         [ OVERFLOW_W-1:0] o_overflow,
+    output logic                           o_saturated
+);
+
+  // verilog_format: off
+  localparam int                     PTR_W        = $clog2(LOG_DEPTH);
+  localparam logic [LOG_COUNT_W-1:0] COUNT_FULL   = LOG_COUNT_W'(LOG_DEPTH);
+  localparam logic [ OVERFLOW_W-1:0] OVERFLOW_MAX = '1;
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  fail_record_t                   entry_r        [LOG_DEPTH];
+  logic         [      PTR_W-1:0] read_ptr_r;
+  logic         [      PTR_W-1:0] read_ptr_nxt;
+  logic         [      PTR_W-1:0] write_ptr_r;
+  logic         [      PTR_W-1:0] write_ptr_nxt;
+  logic         [      PTR_W-1:0] write_slot;
+  logic         [LOG_COUNT_W-1:0] count_r;
+  logic         [LOG_COUNT_W-1:0] count_nxt;
+  logic         [ OVERFLOW_W-1:0] overflow_r;
+  logic         [ OVERFLOW_W-1:0] overflow_nxt;
+  logic                           saturated_r;
+  logic                           saturated_nxt;
+
+  logic                           pop_taken;
+  logic                           full_after_pop;
+  logic                           store;
+  logic                           count_up;
+  logic                           saturate;
+
+  // ---------------------------------------------------------------------------
+  // Meeting of clear, pop and push
+  // ---------------------------------------------------------------------------
+  // A clear is applied before a pop of the same cycle, which then finds the
+  // log empty, and the push is applied last. The saturated flag is set by a
+  // fail that finds the counter at its maximum, so it means a fail was lost.
+  always_comb begin
+    pop_taken      = i_pop && !i_clear && (count_r != '0);
+    full_after_pop = !i_clear && (count_r == COUNT_FULL) && !pop_taken;
+    store          = i_push && !full_after_pop;
+    count_up       = i_push && full_after_pop && (overflow_r != OVERFLOW_MAX);
+    saturate       = i_push && full_after_pop && (overflow_r == OVERFLOW_MAX);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (i_clear) begin
+      read_ptr_nxt  = '0;
+      write_slot    = '0;
+      count_nxt     = LOG_COUNT_W'(store);
+      overflow_nxt  = '0;
+      saturated_nxt = 1'b0;
+    end else begin
+      read_ptr_nxt  = read_ptr_r + PTR_W'(pop_taken);
+      write_slot    = write_ptr_r;
+      count_nxt     = count_r - LOG_COUNT_W'(pop_taken) + LOG_COUNT_W'(store);
+      overflow_nxt  = overflow_r + OVERFLOW_W'(count_up);
+      saturated_nxt = saturated_r || saturate;
+    end
+    write_ptr_nxt = write_slot + PTR_W'(store);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_ptr_r  <= '0;
+      write_ptr_r <= '0;
+      count_r     <= '0;
+      overflow_r  <= '0;
+      saturated_r <= 1'b0;
+    end else begin
+      read_ptr_r  <= read_ptr_nxt;
+      write_ptr_r <= write_ptr_nxt;
+      count_r     <= count_nxt;
+      overflow_r  <= overflow_nxt;
+      saturated_r <= saturated_nxt;
+    end
+  end
+
+  // No reset on the entries, because a slot is read only after a write
+  always_ff @(posedge i_clk) begin
+    if (store) begin
+      entry_r[write_slot] <= i_record;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_head      = entry_r[read_ptr_r];
+  assign o_count     = count_r;
+  assign o_overflow  = overflow_r;
+  assign o_saturated = saturated_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_FULL)
+  else $error("fail log count above depth");
+
+  a_pointers_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    PTR_W'(write_ptr_r - read_ptr_r) == PTR_W'(count_r))
+  else $error("fail log pointers and count disagree");
+
+  a_overflow_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> overflow_r >= $past(
+      overflow_r
+  ))
+  else $error("overflow counter decreased without a clear");
+
+  a_saturated_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) saturated_r && !i_clear |=> saturated_r)
+  else $error("saturated flag dropped without a clear");
+
+  a_saturated_at_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    saturated_r |-> overflow_r == OVERFLOW_MAX)
+  else $error("saturated below the counter maximum");
+
+  a_single_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({store, count_up, saturate}))
+  else $error("push taken more than once");
+
+endmodule

@@ -1,0 +1,62 @@
+// =============================================================================
+// zmb_histogram.sv: program pulse count histogram
+// =============================================================================
+
+module zmb_histogram
+  import zmb_pkg::*;
+(
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_increment,
+    input  pulse_count_t                      i_bin,
+    input  logic                              i_clear,
+    input  pulse_count_t                      i_read_bin,
+    output logic         [HIST_COUNTER_W-1:0] o_read_count
+);
+
+  localparam logic [HIST_COUNTER_W-1:0] COUNT_MAX = '1;
+
+  logic [HIST_BINS-1:0][HIST_COUNTER_W-1:0] bin_r;
+  logic [HIST_BINS-1:0][HIST_COUNTER_W-1:0] bin_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Bins
+  // ---------------------------------------------------------------------------
+  // A clear meeting an increment leaves the incremented bin at one
+  always_comb begin
+    for (int b = 0; b < HIST_BINS; b++) begin
+      bin_nxt[b] = i_clear ? '0 : bin_r[b];
+      if (i_increment && (i_bin == PULSE_COUNT_W'(b)) && (bin_nxt[b] != COUNT_MAX)) begin
+        bin_nxt[b] = bin_nxt[b] + HIST_COUNTER_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bin_r <= '0;
+    end else begin
+      bin_r <= bin_nxt;
+    end
+  end
+
+  assign o_read_count = bin_r[i_read_bin];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < HIST_BINS; b++) begin : g_bin_checks
+    a_bin_monotonic :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> bin_r[b] >= $past(
+        bin_r[b]
+    ))
+    else $error("histogram bin decreased or wrapped without a clear");
+
+    a_bin_single_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> bin_r[b] - $past(
+        bin_r[b]
+    ) <= HIST_COUNTER_W'(1))
+    else $error("histogram bin stepped by more than one");
+  end
+
+endmodule
