@@ -1,0 +1,4 @@
+rtl/zmb_pkg.sv
+dv/model/zmb_flash_pkg.sv
+dv/model/zmb_flash_model.sv
+dv/unit/flash_model/tb_flash_model.sv
