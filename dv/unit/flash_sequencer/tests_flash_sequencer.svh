@@ -1,0 +1,728 @@
+// =============================================================================
+// tests_flash_sequencer.svh: directed and random sequencer tests
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Shared steps
+// -----------------------------------------------------------------------------
+function automatic queue_op_t end_op();
+  return make_op(QOP_END, 0, '0);
+endfunction
+
+task automatic run_and_check(queue_op_t ops[$], logic back_to_back);
+  int from;
+  expect_command(ops);
+  from = got_trace.size();
+  run_command(ops);
+  if (back_to_back) check_back_to_back(from);
+endtask
+
+task automatic finish_checks();
+  wait_cycles(10);
+  compare_results();
+  compare_trace();
+endtask
+
+function automatic int count_kind(trace_kind_e kind, int from);
+  int count;
+  count = 0;
+  for (int i = from; i < got_trace.size(); i++) if (got_trace[i].kind == kind) count++;
+  return count;
+endfunction
+
+// Random D with a few programmed bits, so needs per bit matter
+function automatic data_t sparse_word();
+  return random_word() | random_word();
+endfunction
+
+// -----------------------------------------------------------------------------
+// Reads
+// -----------------------------------------------------------------------------
+task automatic test_read_back_to_back();
+  queue_op_t ops[$];
+  int a;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  load_model();
+  for (int i = 0; i < 60; i++) begin
+    a = $urandom_range(WORDS - 1);
+    ops.push_back(make_op(
+                  QOP_READ, a, ($urandom_range(1) == 1) ? cfg_content[a] : random_word(), i % 4));
+  end
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  finish_checks();
+endtask
+
+// -----------------------------------------------------------------------------
+// Program
+// -----------------------------------------------------------------------------
+task automatic program_words(int count, int need_max, logic back_to_back);
+  queue_op_t ops[$];
+  data_t d;
+  int a;
+  for (int i = 0; i < count; i++) begin
+    a = i * 9 + 3;
+    d = sparse_word();
+    for (int b = 0; b < data_bits; b++) cfg_prog_need[a][b] = $urandom_range(need_max, 1);
+    ops.push_back(make_op(QOP_PROGRAM, a, d, 0));
+    ops.push_back(make_op(QOP_READ, a, d, 1));
+    ops.push_back(make_op(QOP_READ, a + 1, ONES, 2));
+  end
+  ops.push_back(end_op());
+  run_and_check(ops, back_to_back);
+endtask
+
+task automatic test_program_single();
+  load_model();
+  program_words(6, 1, 1'b1);
+  finish_checks();
+  foreach (got_res[i])
+    if (got_res[i].kind == RES_PROGRAM && got_res[i].pulses != 1) fail("program took more pulses");
+endtask
+
+task automatic test_program_multi();
+  int multi;
+  set_max(8, 8, 4);
+  load_model();
+  program_words(8, 5, 1'b1);
+  finish_checks();
+  multi = 0;
+  foreach (got_res[i]) if (got_res[i].kind == RES_PROGRAM && got_res[i].pulses > 1) multi++;
+  if (multi == 0) fail("no program needed a second pulse");
+endtask
+
+task automatic test_program_exhaust();
+  queue_op_t ops[$];
+  data_t d;
+  set_max(4, 8, 4);
+  load_model();
+  d = sparse_word();
+  for (int b = 0; b < data_bits; b++) cfg_prog_need[20][b] = $urandom_range(3, 1);
+  cfg_prog_need[20][5] = 9;
+  d[5] = 1'b0;
+  ops.push_back(make_op(QOP_PROGRAM, 20, d, 1));
+  ops.push_back(make_op(QOP_READ, 20, d, 2));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+
+  // A maximum of 0 acts as 1
+  set_max(0, 8, 4);
+  ops.delete();
+  d = sparse_word();
+  d[0] = 1'b0;
+  for (int b = 0; b < data_bits; b++) cfg_prog_need[40][b] = 2;
+  ops.push_back(make_op(QOP_PROGRAM, 40, d, 3));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  finish_checks();
+  if (!(got_res[0].fail && got_res[0].pulses == 4)) fail("exhaustion at 4 pulses");
+  if (!(got_res[3].fail && got_res[3].pulses == 1)) fail("maximum 0 runs one pulse");
+endtask
+
+// -----------------------------------------------------------------------------
+// Erase
+// -----------------------------------------------------------------------------
+task automatic test_erase_resume();
+  queue_op_t ops[$];
+  int base;
+  int erases;
+  base = 1 * SECTOR_WORDS;
+  for (int o = 0; o < sector_words; o++) cfg_content[base+o] = random_word();
+  cfg_erase_need[base+5]  = 2;
+  cfg_erase_need[base+20] = 3;
+  cfg_erase_need[base+21] = 2;
+  set_max(8, 8, 4);
+  load_model();
+  ops.push_back(make_op(QOP_ERASE, base, ONES, 0));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  ops.delete();
+  for (int o = 0; o < sector_words; o += 3) ops.push_back(make_op(QOP_READ, base + o, ONES, 0));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  finish_checks();
+  erases = count_kind(TR_ERASE, 0);
+  if (erases != 3) fail($sformatf("%0d erase pulses, expected 3", erases));
+endtask
+
+task automatic test_erase_exhaust();
+  queue_op_t ops[$];
+  int base;
+  base = 2 * SECTOR_WORDS;
+  for (int o = 0; o < sector_words; o++) cfg_content[base+o] = random_word();
+  cfg_erase_need[base+7] = 5;
+  cfg_oe_mask[base+9]    = 72'h1;
+  set_max(8, 3, 4);
+  load_model();
+  ops.push_back(make_op(QOP_ERASE, base, ONES, 0));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  finish_checks();
+  if (got_res.size() != 2 || got_res[0].kind != RES_ERASE || got_res[0].pulses != 3)
+    fail("erase exhaustion record");
+  if (count_kind(TR_READ, 0) != 7 + 3) fail("sweep went on after the erase failed");
+endtask
+
+task automatic test_over_erase();
+  queue_op_t ops[$];
+  int base;
+  int repaired;
+  base = 2 * SECTOR_WORDS;
+  cfg_oe_mask[base+0] = 72'h8000_0000_0000_0001;
+  cfg_soft_need[base+0] = 1;
+  cfg_oe_mask[base+3] = random_word();
+  cfg_soft_need[base+3] = 2;
+  cfg_oe_mask[base+10] = 72'h3 << 70;
+  cfg_soft_need[base+10] = 4;
+  cfg_oe_mask[base+31] = 72'h10;
+  cfg_soft_need[base+31] = 9;
+  cfg_erase_need[base+12] = 2;
+  set_max(8, 8, 4);
+  load_model();
+  ops.push_back(make_op(QOP_ERASE, base, ONES, 0));
+  ops.push_back(make_op(QOP_READ, base + 3, ONES, 0));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  finish_checks();
+  repaired = 0;
+  foreach (got_res[i]) if (got_res[i].kind == RES_REPAIRED) repaired++;
+  if (repaired != 4) fail("over-erase repairs");
+  if (got_res[4].kind != RES_OVER_ERASE || got_res[4].pulses != 4) fail("over-erase exhaustion");
+endtask
+
+task automatic test_mass_erase();
+  queue_op_t ops[$];
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  cfg_erase_need[40]  = 2;
+  cfg_erase_need[100] = 3;
+  cfg_oe_mask[77]     = 72'h5;
+  cfg_soft_need[77]   = 1;
+  set_max(8, 8, 4);
+  load_model();
+  ops.push_back(make_op(QOP_ERASE, 0, ONES, 0, 1'b1));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  finish_checks();
+  if (count_kind(TR_ERASE, 0) != 3) fail("mass erase pulses");
+endtask
+
+// -----------------------------------------------------------------------------
+// Watchdog
+// -----------------------------------------------------------------------------
+task automatic test_watchdog();
+  queue_op_t ops[$];
+  data_t d;
+  longint begin_cycle;
+  load_model();
+
+  // Busy stuck before the first op
+  cfg_stuck_busy <= 1'b1;
+  d = random_word();
+  ops.push_back(make_op(QOP_READ, 5, d, 1));
+  ops.push_back(make_op(QOP_READ, 6, d, 2));
+  ops.push_back(make_op(QOP_PROGRAM, 7, d, 3));
+  ops.push_back(end_op());
+  exp_res.push_back(make_res(RES_TIMEOUT, 1'b1, 5, 1, 0, '0, d, END_OK));
+  exp_res.push_back(make_res(RES_END, 1'b0, '0, '0, 0, '0, '0, END_TIMEOUT));
+  begin_cycle = cycle;
+  run_command(ops);
+  if (cycle - begin_cycle < longint'(WATCHDOG_LIMIT)) fail("timeout came too early");
+  if (got_res_cycle[1] != got_res_cycle[0] + 1) fail("end did not follow the timeout at once");
+  if (got_trace.size() != 0) fail("macro accessed with busy stuck");
+  wait_cycles(10);
+  if (op_q.size() != 0) fail("queue not flushed after the timeout");
+
+  // The next command waits for busy low again
+  fork
+    begin
+      wait_cycles(15);
+      cfg_stuck_busy <= 1'b0;
+    end
+  join_none
+  ops.delete();
+  ops.push_back(make_op(QOP_READ, 9, ONES, 0));
+  ops.push_back(end_op());
+  expect_command(ops);
+  run_command(ops);
+
+  // Busy stuck after a program pulse
+  cfg_stuck_after_prog = 1'b1;
+  ops.delete();
+  d = sparse_word();
+  ops.push_back(make_op(QOP_PROGRAM, 12, d, 2));
+  ops.push_back(make_op(QOP_READ, 12, d, 3));
+  ops.push_back(end_op());
+  exp_trace.push_back(trace_entry(TR_PROG, 12, MARGIN_NORMAL, d, 1'b0, prog_cycles()));
+  exp_res.push_back(make_res(RES_TIMEOUT, 1'b1, 12, 2, 0, '0, d, END_OK));
+  exp_res.push_back(make_res(RES_END, 1'b0, '0, '0, 0, '0, '0, END_TIMEOUT));
+  run_command(ops);
+  if (seq_pins.prog || seq_pins.read || seq_pins.erase) fail("strobe left high after a timeout");
+  finish_checks();
+  cfg_stuck_after_prog = 1'b0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Abort
+// -----------------------------------------------------------------------------
+task automatic pulse_abort();
+  abort <= 1'b1;
+  @(posedge clk);
+  abort <= 1'b0;
+endtask
+
+// Records before the end are a prefix of the reference, the end is ABORTED
+task automatic check_aborted(int from);
+  int count;
+  count = got_res.size() - from;
+  if (count < 1 || got_res[$].kind != RES_END || got_res[$].end_code != END_ABORTED)
+    fail("no aborted end record");
+  for (int i = 0; i < count - 1; i++) begin
+    if (got_res[from+i] != exp_res[i])
+      fail($sformatf(
+           "record %0d before the abort: got %s, expected %s",
+           i,
+           res_text(
+               got_res[from+i]
+           ),
+           res_text(
+               exp_res[i]
+           )
+           ));
+  end
+  if (seq_pins.read || seq_pins.prog || seq_pins.erase || seq_pins.erase_mass || seq_pins.suspend)
+    fail("pins active after the aborted end");
+endtask
+
+// Runs a command, aborts it when the chosen condition holds
+task automatic abort_case(string where, queue_op_t ops[$]);
+  int   from;
+  int   limit;
+  logic hit;
+  from = got_res.size();
+  exp_res.delete();
+  expect_command(ops);
+  stage_ops = ops;
+  cmd_req++;
+  hit = 1'b0;
+  for (limit = 0; limit < 5000 && !hit; limit++) begin
+    @(posedge clk);
+    case (where)
+      "idle": hit = halted;
+      "read": hit = seq_pins.read && got_trace.size() > 4;
+      "pulse": hit = seq_pins.prog && prog_q;
+      "erase": hit = seq_pins.erase && !seq_pins.suspend && erase_q;
+      "recovery": hit = prog_q && !seq_pins.prog && !yield;
+      "sweep":
+      hit = seq_pins.read && seq_pins.margin == MARGIN_ERASE_VERIFY && got_trace.size() > 6;
+      "soft": hit = seq_pins.prog && seq_pins.margin == MARGIN_OVER_ERASE;
+      "parked": hit = yield && seq_pins.erase && seq_pins.suspend && arb_read;
+      "split":
+      hit = yield && !seq_pins.prog && arb_read && got_trace.size() > 0 &&
+                        got_trace[$].kind == TR_PROG;
+      default: fail("unknown abort case");
+    endcase
+  end
+  if (!hit) fail($sformatf("abort case %s never reached", where));
+  pulse_abort();
+  for (limit = 0; limit < 5000; limit++) begin
+    if (got_res.size() > from && got_res[$].kind == RES_END) break;
+    if (where == "parked" && preempt && (!seq_pins.erase || !seq_pins.suspend))
+      fail("parked erase touched while the arbiter holds the macro");
+    @(posedge clk);
+  end
+  wait_cycles(3);
+  check_aborted(from);
+endtask
+
+task automatic test_abort();
+  queue_op_t ops[$];
+  data_t d;
+  int from;
+  set_widths(12, 6, 4, 3);
+  load_model();
+  check_latency  = 1'b0;
+  d              = sparse_word();
+
+  // Waiting in halt mode
+  halt_mode      = 1'b1;
+  continue_delay = 100000;
+  ops.push_back(make_op(QOP_READ, 3, d, 0));
+  ops.push_back(make_op(QOP_READ, 4, ONES, 1));
+  ops.push_back(end_op());
+  abort_case("idle", ops);
+  halt_mode      = 1'b0;
+  continue_delay = 20;
+  wait_cycles(5);
+
+  // Read in flight
+  ops.delete();
+  for (int i = 0; i < 20; i++) ops.push_back(make_op(QOP_READ, i, ONES, 0));
+  ops.push_back(end_op());
+  abort_case("read", ops);
+
+  // Program pulse and its recovery
+  ops.delete();
+  ops.push_back(make_op(QOP_READ, 30, ONES, 0));
+  ops.push_back(make_op(QOP_PROGRAM, 31, d, 1));
+  ops.push_back(end_op());
+  abort_case("pulse", ops);
+  load_model();
+  abort_case("recovery", ops);
+  load_model();
+
+  // Erase pulse, verify sweep and soft program
+  ops.delete();
+  ops.push_back(make_op(QOP_ERASE, SECTOR_WORDS, ONES, 0));
+  ops.push_back(end_op());
+  abort_case("erase", ops);
+  load_model();
+  abort_case("sweep", ops);
+  cfg_oe_mask[SECTOR_WORDS+2]   = 72'hff;
+  cfg_soft_need[SECTOR_WORDS+2] = 3;
+  load_model();
+  abort_case("soft", ops);
+  load_model();
+
+  // Parked erase held by the arbiter, then a split program
+  arb_keep_max = 25;
+  arb_pulse_req++;
+  abort_case("parked", ops);
+  wait_cycles(200);
+  load_model();
+  ops.delete();
+  ops.push_back(make_op(QOP_PROGRAM, 33, d, 1));
+  ops.push_back(end_op());
+  arb_pulse_req++;
+  abort_case("split", ops);
+  wait_cycles(300);
+
+  // An abort after the end record is ignored
+  load_model();
+  exp_res.delete();
+  ops.delete();
+  ops.push_back(make_op(QOP_READ, 3, ONES, 0));
+  ops.push_back(end_op());
+  from = got_res.size();
+  run_command(ops);
+  pulse_abort();
+  wait_cycles(50);
+  if (got_res.size() != from + 2) fail("abort after the end produced a record");
+endtask
+
+// Random ops, functional traffic and an abort at a random time
+task automatic test_abort_random();
+  queue_op_t ops[$];
+  int from;
+  int base;
+  int a;
+  int delay;
+  data_t d;
+  set_widths(7, 5, 4, 3);
+  set_max(6, 4, 4);
+  check_latency  = 1'b0;
+  arb_rate       = 40;
+  arb_pulse_rate = 150;
+  arb_keep_max   = 4;
+  for (int iteration = 0; iteration < 20; iteration++) begin
+    for (int w = 0; w < words; w++) begin
+      cfg_content[w]    = random_word();
+      cfg_erase_need[w] = ($urandom_range(7) == 0) ? 2 : 1;
+      cfg_oe_mask[w]    = ($urandom_range(7) == 0) ? data_t'(3) << $urandom_range(60) : '0;
+      cfg_soft_need[w]  = $urandom_range(3, 1);
+      for (int b = 0; b < data_bits; b++) cfg_prog_need[w][b] = $urandom_range(2, 1);
+    end
+    load_model();
+    base = $urandom_range(SECTORS - 1) * SECTOR_WORDS;
+    ops.delete();
+    if ($urandom_range(1) == 1) begin
+      ops.push_back(make_op(QOP_ERASE, base, ONES, 0));
+    end else begin
+      for (int i = 0; i < 5; i++) begin
+        a = base + $urandom_range(SECTOR_WORDS - 1);
+        d = sparse_word();
+        ops.push_back(make_op(QOP_READ, a, cfg_content[a], 0));
+        ops.push_back(make_op(QOP_PROGRAM, a, d & cfg_content[a], 1));
+      end
+    end
+    ops.push_back(end_op());
+    exp_res.delete();
+    expect_command(ops);
+    from = got_res.size();
+    stage_ops = ops;
+    cmd_req++;
+    delay = $urandom_range(300, 3);
+    for (int i = 0; i < delay && got_res.size() == from; i++) @(posedge clk);
+    for (int i = 0; i < delay && !(got_res.size() > from && got_res[$].kind == RES_END); i++)
+    @(posedge clk);
+    if (got_res.size() > from && got_res[$].kind == RES_END) begin
+      for (int i = 0; i < exp_res.size(); i++)
+      if (got_res[from+i].kind != exp_res[i].kind) fail("record of a finished command");
+    end else begin
+      pulse_abort();
+      for (int i = 0; i < 5000 && !(got_res.size() > from && got_res[$].kind == RES_END); i++)
+      @(posedge clk);
+      wait_cycles(2);
+      if (got_res[$].end_code == END_OK) begin
+        for (int i = 0; i < exp_res.size(); i++)
+        if (got_res[from+i] != exp_res[i]) fail("record of a command the abort missed");
+      end else begin
+        check_aborted(from);
+      end
+    end
+    wait_cycles($urandom_range(40));
+  end
+  arb_rate       = 0;
+  arb_pulse_rate = 0;
+  wait_cycles(100);
+endtask
+
+// -----------------------------------------------------------------------------
+// Halt mode
+// -----------------------------------------------------------------------------
+logic halt_watch = 1'b0;
+
+always @(posedge clk) begin
+  if (halt_watch && halted && ((read_start && !yield) || (seq_pins.prog && !prog_q)))
+    fail("macro operation started while halted");
+end
+
+task automatic test_halt();
+  queue_op_t ops[$];
+  data_t d;
+  set_max(2, 8, 4);
+  halt_mode      = 1'b1;
+  continue_delay = 25;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  cfg_content[50] = ONES;
+  for (int b = 0; b < data_bits; b++) cfg_prog_need[50][b] = 3;
+  load_model();
+  d = sparse_word();
+  d[0] = 1'b0;
+  halt_watch = 1'b1;
+  ops.push_back(make_op(QOP_READ, 10, cfg_content[10], 0));
+  ops.push_back(make_op(QOP_READ, 11, ~cfg_content[11], 1));
+  ops.push_back(make_op(QOP_PROGRAM, 50, d, 2));
+  ops.push_back(make_op(QOP_READ, 12, cfg_content[12], 3));
+  ops.push_back(make_op(QOP_READ, 13, ~cfg_content[13], 0));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b0);
+  finish_checks();
+  if (halts != 3) fail($sformatf("%0d halts, expected 3", halts));
+  if (got_res_cycle[$] - got_res_cycle[got_res_cycle.size()-2] < longint'(continue_delay))
+    fail("end record did not wait for continue");
+  halt_watch = 1'b0;
+  halt_mode  = 1'b0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Preemption
+// -----------------------------------------------------------------------------
+task automatic test_preempt_random();
+  queue_op_t ops[$];
+  int sector;
+  int base;
+  int a;
+  data_t d;
+  set_widths(7, 5, 6, 3);
+  set_max(6, 4, 4);
+  for (int w = 0; w < words; w++) begin
+    cfg_content[w]    = random_word();
+    cfg_erase_need[w] = ($urandom_range(9) == 0) ? $urandom_range(3, 2) : 1;
+    if ($urandom_range(11) == 0) begin
+      cfg_oe_mask[w]   = data_t'(1) << $urandom_range(DATA_W - 1);
+      cfg_soft_need[w] = $urandom_range(5, 1);
+    end
+    for (int b = 0; b < data_bits; b++) cfg_prog_need[w][b] = $urandom_range(4, 1);
+  end
+  load_model();
+  arb_rate       = 40;
+  arb_pulse_rate = 120;
+  arb_keep_max   = 3;
+  for (int round = 0; round < 3; round++) begin
+    sector = $urandom_range(SECTORS - 1);
+    base   = sector * SECTOR_WORDS;
+    ops.delete();
+    ops.push_back(make_op(QOP_ERASE, base, ONES, 0));
+    ops.push_back(end_op());
+    run_and_check(ops, 1'b0);
+    ops.delete();
+    for (int i = 0; i < 6; i++) begin
+      a = base + $urandom_range(SECTOR_WORDS - 1);
+      d = sparse_word();
+      ops.push_back(make_op(QOP_READ, a, ONES, 0));
+      ops.push_back(make_op(QOP_PROGRAM, a, d, 1));
+      ops.push_back(make_op(QOP_READ, a, d, 2));
+    end
+    ops.push_back(end_op());
+    run_and_check(ops, 1'b0);
+  end
+  arb_rate       = 0;
+  arb_pulse_rate = 0;
+  wait_cycles(50);
+  finish_checks();
+  $display("functional reads %0d, split program pulses %0d, suspends %0d, worst wait %0d",
+           arb_reads, splits, suspends, arb_worst);
+  $display("requests in read %0d, sweep %0d, program %0d, soft %0d, erase %0d, recovery %0d",
+           hits[HIT_READ], hits[HIT_SWEEP], hits[HIT_PROGRAM], hits[HIT_SOFT], hits[HIT_ERASE],
+           hits[HIT_RECOVERY]);
+  if (splits == 0 || suspends == 0 || arb_reads < 20) fail("preemption not exercised");
+  for (int kind = 0; kind < HIT_KINDS; kind++)
+    if (hits[kind] == 0) fail($sformatf("no functional read landed in case %0d", kind));
+endtask
+
+// Preempt in the last and in the second-to-last cycle of each pulse kind
+task automatic preempt_at_end(trace_kind_e kind, int width, int offset);
+  int count;
+  int last;
+  longint rise;
+  last  = width - 1 - offset;
+  count = count_kind(kind, 0);
+  for (int i = 0; i < 5000; i++) begin
+    @(posedge clk);
+    if (count_kind(kind, 0) > count) break;
+  end
+  for (int i = got_trace.size() - 1; i >= 0; i--) begin
+    if (got_trace[i].kind == kind) begin
+      rise = got_trace[i].start;
+      break;
+    end
+  end
+  arb_directed = rise + longint'(last);
+endtask
+
+task automatic test_preempt_last();
+  queue_op_t ops[$];
+  data_t d;
+  int base;
+  int prog_index;
+  set_widths(8, 5, 3, 2);
+  set_max(8, 8, 4);
+  base = 3 * SECTOR_WORDS;
+  for (int b = 0; b < data_bits; b++) cfg_prog_need[base+4][b] = 2;
+  cfg_erase_need[base+1] = 2;
+  cfg_oe_mask[base+6]    = 72'h30;
+  cfg_soft_need[base+6]  = 2;
+  load_model();
+  arb_keep_max = 1;
+  d = sparse_word();
+  d[1] = 1'b0;
+  ops.push_back(make_op(QOP_ERASE, base, ONES, 0));
+  ops.push_back(end_op());
+  expect_command(ops);
+  stage_ops = ops;
+  cmd_req++;
+  preempt_at_end(TR_ERASE, erase_cycles(), 0);
+  preempt_at_end(TR_ERASE, erase_cycles(), 1);
+  preempt_at_end(TR_PROG, soft_cycles(), 0);
+  preempt_at_end(TR_PROG, soft_cycles(), 1);
+  for (int i = 0; i < 5000 && !(got_res.size() > 0 && got_res[$].kind == RES_END); i++)
+    @(posedge clk);
+
+  ops.delete();
+  ops.push_back(make_op(QOP_PROGRAM, base + 4, d, 0));
+  ops.push_back(end_op());
+  expect_command(ops);
+  prog_index = got_trace.size();
+  stage_ops  = ops;
+  cmd_req++;
+  preempt_at_end(TR_PROG, prog_cycles(), 0);
+  preempt_at_end(TR_PROG, prog_cycles(), 1);
+  for (int i = 0; i < 5000 && got_res[$].kind != RES_END; i++) @(posedge clk);
+  wait_cycles(20);
+  finish_checks();
+
+  // Erase: 2 pulses, soft: 2 pulses, program: 2 pulses
+  if (got_trace[0].segments != 1) fail("preempt in the last erase cycle suspended the erase");
+  if (count_kind(TR_ERASE, 0) != 2) fail("erase pulse count");
+  for (int i = 0; i < got_trace.size(); i++) begin
+    if (got_trace[i].kind == TR_ERASE && i > 0 && got_trace[i].segments != 2)
+      fail("preempt before the last erase cycle did not suspend");
+  end
+  if (got_trace[prog_index].segments != 1) fail("preempt in the last program cycle split it");
+  if (got_trace[prog_index+2].segments != 2) fail("preempt before the last cycle did not split");
+  if (arb_reads != 6) fail($sformatf("%0d functional reads, expected 6", arb_reads));
+endtask
+
+// -----------------------------------------------------------------------------
+// Reset
+// -----------------------------------------------------------------------------
+task automatic reset_then_read(int length);
+  queue_op_t ops[$];
+  reset_dut(length);
+  ops.push_back(make_op(QOP_READ, 17, ONES, 0));
+  ops.push_back(make_op(QOP_READ, 18, ONES, 1));
+  ops.push_back(end_op());
+  expect_command(ops);
+  run_command(ops);
+endtask
+
+task automatic test_reset();
+  queue_op_t ops[$];
+  set_widths(20, 6, 8, 3);
+  load_model();
+
+  // Program pulse, one-cycle reset, a command in the first cycle after it
+  ops.push_back(make_op(QOP_PROGRAM, 60, sparse_word(), 0));
+  ops.push_back(end_op());
+  stage_ops = ops;
+  cmd_req++;
+  for (int i = 0; i < 200 && !(seq_pins.prog && prog_q); i++) @(posedge clk);
+  wait_cycles(4);
+  reset_then_read(1);
+
+  // Erase pulse, long reset
+  ops.delete();
+  ops.push_back(make_op(QOP_ERASE, 2 * SECTOR_WORDS, ONES, 0));
+  ops.push_back(end_op());
+  stage_ops = ops;
+  cmd_req++;
+  for (int i = 0; i < 200 && !(seq_pins.erase && erase_q); i++) @(posedge clk);
+  wait_cycles(7);
+  reset_then_read(5);
+
+  // Suspended erase held by the arbiter
+  arb_keep_max = 30;
+  arb_pulse_req++;
+  stage_ops = ops;
+  cmd_req++;
+  for (int i = 0; i < 2000 && !(yield && seq_pins.erase && seq_pins.suspend && arb_read); i++)
+    @(posedge clk);
+  if (!(seq_pins.erase && seq_pins.suspend)) fail("erase was not parked");
+  reset_then_read(1);
+
+  // Reset inside the recovery time of a suspend
+  wait_cycles(100);
+  arb_keep_max = 2;
+  arb_pulse_req++;
+  stage_ops = ops;
+  cmd_req++;
+  for (int i = 0; i < 2000 && !(seq_pins.suspend && !suspend_q); i++) @(posedge clk);
+  if (!(seq_pins.erase && seq_pins.suspend && model_busy)) fail("suspend did not rise");
+  reset_then_read(2);
+  wait_cycles(10);
+  compare_results();
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch
+// -----------------------------------------------------------------------------
+task automatic run_test(string name);
+  case (name)
+    "read_back_to_back": test_read_back_to_back();
+    "program_single":    test_program_single();
+    "program_multi":     test_program_multi();
+    "program_exhaust":   test_program_exhaust();
+    "erase_resume":      test_erase_resume();
+    "erase_exhaust":     test_erase_exhaust();
+    "over_erase":        test_over_erase();
+    "mass_erase":        test_mass_erase();
+    "watchdog":          test_watchdog();
+    "abort":             test_abort();
+    "abort_random":      test_abort_random();
+    "halt":              test_halt();
+    "preempt_random":    test_preempt_random();
+    "preempt_last":      test_preempt_last();
+    "reset":             test_reset();
+    default:             fail($sformatf("unknown test %s", name));
+  endcase
+endtask
