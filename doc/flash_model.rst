@@ -218,6 +218,11 @@ observed. Program-disturb victims may share the aggressor word when the data
 leaves them at 1. The program verify checks only the bits that the data
 programs, so such a victim is found by the next read.
 
+A stuck-busy fault is armed on a macro by the testbench and takes effect when
+the next program pulse falls. From then on ``o_busy`` stays high until the
+testbench releases it, so the busy watchdog of the engine can be exercised.
+The protocol checks stay active while busy is stuck.
+
 A gate or drain disturb is sensitized only when the aggressor is programmed
 while the victim is in the opposite state, and found only when the victim is
 read before it is programmed or erased again. An over-erase is sensitized by
@@ -243,7 +248,8 @@ Program start                    ``i_prog`` rises with ``o_busy`` high in the cy
 Erase start                      ``i_erase`` rises with ``o_busy`` high in the cycle before
 Suspend release                  ``i_suspend`` falls with ``o_busy`` high in the cycle before
 Resume address                   Erase resumes with ``i_addr`` not at the erase address
-Access stability                 ``i_addr`` or ``i_margin`` changes during a read access
+Access stability                 ``i_addr``, ``i_wdata`` or ``i_margin`` changes during a read access
+Busy hold                        ``i_addr``, ``i_wdata`` or ``i_margin`` changes after a cycle with ``o_busy`` high
 Program stability                ``i_addr``, ``i_wdata`` or ``i_margin`` changes during a program pulse
 Erase stability                  ``i_addr`` or ``i_margin`` changes during an active erase
 Erase kind                       ``i_erase_mass`` changes while ``i_erase`` is high
@@ -254,6 +260,11 @@ Known strobes                    ``i_read``, ``i_prog``, ``i_erase`` or ``i_susp
 A parked erase is not an outstanding operation, so reads and address changes
 are legal while ``i_erase`` and ``i_suspend`` are high and ``o_busy`` is low.
 Raising ``i_prog`` on a parked erase is a second pulse and a violation.
+
+The busy hold applies in every cycle after a busy cycle, in recovery and
+during a reset of the block as well. The checks are never relaxed around a
+reset. A read lowered before the end of its access only gives a warning,
+because a reset may end an access without data.
 
 7 Backdoor
 ==========

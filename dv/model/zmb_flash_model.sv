@@ -72,11 +72,15 @@ module zmb_flash_model
   logic suspend_r;
   logic recovery_start;
   int   recovery_r;
+  logic stuck_r;
 
-  initial recovery_r = 0;
+  initial begin
+    recovery_r = 0;
+    stuck_r    = 1'b0;
+  end
 
   assign recovery_start = (prog_r && !prog) || (erase_r && !erase) || (erase_r && erase && suspend && !suspend_r);
-  assign o_busy = pulse_active || recovery_start || (recovery_r != 0);
+  assign o_busy = pulse_active || recovery_start || (recovery_r != 0) || stuck_r;
 
   always @(posedge i_clk) begin
     if (recovery_start) recovery_r <= T_HV - 1;
@@ -192,6 +196,13 @@ module zmb_flash_model
     // recovery time
     if (o_busy && !pulse_active) cells.recovery_cycles++;
 
+    // stuck-busy fault, armed for the next program fall
+    if (!prog && prog_r && cells.stuck_busy_after_program) begin
+      cells.busy_stuck               = 1'b1;
+      cells.stuck_busy_after_program = 1'b0;
+    end
+    stuck_r        <= cells.busy_stuck;
+
     read_r         <= read;
     prog_r         <= prog;
     erase_r        <= erase;
@@ -252,6 +263,15 @@ module zmb_flash_model
   access_stable :
   assert property (access_continue |-> i_addr === addr_r && i_margin === margin_r)
   else cells.violation("addr or margin changed during a read access");
+
+  access_wdata_stable :
+  assert property (access_continue |-> i_wdata === wdata_r)
+  else cells.violation("wdata changed during a read access");
+
+  // A pulse or its recovery holds the pins, also across reset and a stuck busy
+  stable_after_busy :
+  assert property (busy_r |-> i_addr === addr_r && i_wdata === wdata_r && i_margin === margin_r)
+  else cells.violation("addr, wdata or margin changed after a busy cycle");
 
   program_stable :
   assert property ((prog && prog_r) |-> i_addr === addr_r && i_wdata === wdata_r && i_margin === margin_r)

@@ -194,11 +194,15 @@ package zmb_flash_pkg;
     bit                       log_enable;
     bit                       log_reads;
 
+    // stuck-busy fault: busy stays high after the next program pulse falls
+    bit                       stuck_busy_after_program;
+    bit                       busy_stuck;
+
     // counters
     longint unsigned          cycle;
     int unsigned              reads;
     int unsigned              read_cycles;
-    int unsigned              reads_by_margin     [4];
+    int unsigned              reads_by_margin          [4];
     int unsigned              program_pulses;
     int unsigned              program_cycles;
     int unsigned              soft_pulses;
@@ -208,15 +212,15 @@ package zmb_flash_pkg;
     int unsigned              recovery_cycles;
     int unsigned              aborted_ops;
     int unsigned              protocol_errors;
-    string                    violations          [$];
+    string                    violations               [$];
 
     // operation log
-    zmb_flash_op              op_log              [$];
+    zmb_flash_op              op_log                   [$];
     event                     op_logged;
 
     // state
     protected zmb_flash_word  store[int unsigned];
-    protected zmb_flash_fault faults              [$];
+    protected zmb_flash_fault faults                   [$];
 
     // open pulse
     protected bit             pulse_open;
@@ -231,14 +235,16 @@ package zmb_flash_pkg;
 
     function new(int unsigned macro_index = 0, int sector_field = 6, int row_field = 7,
                  int column_field = 4);
-      macro_id          = macro_index;
-      sector_bits       = sector_field;
-      row_bits          = row_field;
-      col_bits          = column_field;
-      idle_x            = 1'b1;
-      expect_violations = 1'b0;
-      log_enable        = 1'b1;
-      log_reads         = 1'b1;
+      macro_id                 = macro_index;
+      sector_bits              = sector_field;
+      row_bits                 = row_field;
+      col_bits                 = column_field;
+      idle_x                   = 1'b1;
+      expect_violations        = 1'b0;
+      log_enable               = 1'b1;
+      log_reads                = 1'b1;
+      stuck_busy_after_program = 1'b0;
+      busy_stuck               = 1'b0;
       set_widths();
       clear_counters();
     endfunction

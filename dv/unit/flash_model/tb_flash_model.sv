@@ -970,6 +970,50 @@ module tb_flash_model;
     settle(0);
     expect_violation("erase_mass changed while erase is high", count_before);
 
+    // pins held through the recovery of a pulse
+    count_before = cells[0].protocol_errors;
+    req[0].prog <= 1'b1;
+    step(8);
+    req[0].prog <= 1'b0;
+    step();
+    req[0].margin <= MARGIN_PROGRAM_VERIFY;
+    step();
+    settle(0);
+    expect_violation("addr, wdata or margin changed after a busy cycle", count_before);
+    req[0].margin <= MARGIN_NORMAL;
+    wait_ready(0);
+    count_before = cells[0].protocol_errors;
+    req[0].erase <= 1'b1;
+    step(3);
+    req[0].suspend <= 1'b1;
+    step();
+    req[0].wdata <= ~req[0].wdata;
+    step();
+    settle(0);
+    expect_violation("addr, wdata or margin changed after a busy cycle", count_before);
+
+    // write data inside a read access
+    count_before = cells[0].protocol_errors;
+    req[0].read <= 1'b1;
+    step();
+    req[0].wdata <= ~req[0].wdata;
+    step();
+    settle(0);
+    expect_violation("wdata changed during a read access", count_before);
+
+    // stuck busy after a program pulse, released by the testbench
+    count_before = cells[0].protocol_errors;
+    cells[0].stuck_busy_after_program = 1'b1;
+    req[0].prog <= 1'b1;
+    step(8);
+    req[0].prog <= 1'b0;
+    step(40);
+    expect_int("busy stuck after the program", rsp[0].busy, 1);
+    cells[0].busy_stuck = 1'b0;
+    step(2);
+    expect_int("busy after the stuck busy is released", rsp[0].busy, 0);
+    expect_int("stuck busy without violations", cells[0].protocol_errors, count_before);
+
     // address outside the macro
     count_before = cells[0].protocol_errors;
     req[0].read <= 1'b1;
