@@ -1,0 +1,3 @@
+rtl/zmb_pkg.sv
+rtl/zmb_apb_regs.sv
+dv/unit/apb_regs/tb_apb_regs.sv

@@ -1,0 +1,2 @@
+-f rtl/shared.f
+dv/unit/wrapper/tb_wrapper.sv
