@@ -1,0 +1,6 @@
+-f rtl/shared.f
+dv/model/zmb_flash_pkg.sv
+dv/model/zmb_flash_model.sv
+dv/tb/zmb_tb_if.sv
+dv/tb/zmb_tb_pkg.sv
+dv/tb/tb_shared_top.sv
