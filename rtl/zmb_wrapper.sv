@@ -128,11 +128,7 @@ module zmb_wrapper
   // ---------------------------------------------------------------------------
   element_t  wir_r;
   logic      start_r;
-  logic      continue_r;
   logic      abort_r;
-  logic      log_pop_r;
-  logic      log_clear_r;
-  logic      hist_clear_r;
   logic      refused_r;
   logic      finish_r;
   logic      aborted_r;
@@ -192,11 +188,7 @@ module zmb_wrapper
     if (!i_rst_n) begin
       locked_r     <= 1'b0;
       start_r      <= 1'b0;
-      continue_r   <= 1'b0;
       abort_r      <= 1'b0;
-      log_pop_r    <= 1'b0;
-      log_clear_r  <= 1'b0;
-      hist_clear_r <= 1'b0;
       refused_r    <= 1'b0;
       finish_r     <= 1'b0;
       aborted_r    <= 1'b0;
@@ -205,11 +197,7 @@ module zmb_wrapper
     end else begin
       locked_r     <= locked_nxt;
       start_r      <= wir_load;
-      continue_r   <= control_write & i_reg_wdata[CONTROL_CONTINUE] & locked_r;
       abort_r      <= control_write & i_reg_wdata[CONTROL_ABORT] & locked_r;
-      log_pop_r    <= control_write & i_reg_wdata[CONTROL_LOG_POP];
-      log_clear_r  <= control_write & i_reg_wdata[CONTROL_LOG_CLEAR];
-      hist_clear_r <= control_write & i_reg_wdata[CONTROL_HIST_CLEAR];
       refused_r    <= refused_nxt;
       finish_r     <= finish_nxt;
       aborted_r    <= aborted_nxt;
@@ -218,12 +206,20 @@ module zmb_wrapper
     end
   end
 
-  // Continue and abort are dropped when the element ended in the cycle after the write
+  // Log, histogram and continue act in the cycle of the write, so a read in the
+  // next APB setup phase already sees their effect. Abort is registered, and
+  // dropped when the element ended in the cycle after the write.
   logic continue_pulse;
   logic abort_pulse;
+  logic log_pop_pulse;
+  logic log_clear_pulse;
+  logic hist_clear_pulse;
 
-  assign continue_pulse = continue_r & locked_r;
-  assign abort_pulse    = abort_r & locked_r;
+  assign continue_pulse   = control_write & i_reg_wdata[CONTROL_CONTINUE] & locked_r;
+  assign abort_pulse      = abort_r & locked_r;
+  assign log_pop_pulse    = control_write & i_reg_wdata[CONTROL_LOG_POP];
+  assign log_clear_pulse  = control_write & i_reg_wdata[CONTROL_LOG_CLEAR];
+  assign hist_clear_pulse = control_write & i_reg_wdata[CONTROL_HIST_CLEAR];
 
   // ---------------------------------------------------------------------------
   // Test datapath
@@ -317,9 +313,9 @@ module zmb_wrapper
       .i_halt_mode   (halt_mode_r),
       .i_start       (start_r),
       .i_continue    (continue_pulse),
-      .i_log_pop     (log_pop_r),
-      .i_log_clear   (log_clear_r),
-      .i_hist_clear  (hist_clear_r),
+      .i_log_pop     (log_pop_pulse),
+      .i_log_clear   (log_clear_pulse),
+      .i_hist_clear  (hist_clear_pulse),
       .i_read        (i_reg_read),
       .i_read_addr   (i_reg_addr),
       .o_read_data   (diag_read_data),
