@@ -53,9 +53,9 @@ module zmb_flash_sequencer
 
   typedef enum logic [2:0] {
     S_IDLE    = 3'd0,
-    S_CLAIM   = 3'd1,
-    S_WAIT    = 3'd2,
-    S_READ    = 3'd3,
+    S_WAIT    = 3'd1,
+    S_READ    = 3'd2,
+    S_CHECK   = 3'd3,
     S_PULSE   = 3'd4,
     S_END     = 3'd5,
     S_ABORT   = 3'd6,
@@ -95,6 +95,10 @@ module zmb_flash_sequencer
     return mass ? '0 : (addr & ~OFFSET_MASK);
   endfunction
 
+  function automatic logic sweep_last(logic mass, addr_t addr);
+    return mass ? ((addr & MACRO_MASK) == MACRO_MASK) : ((addr & OFFSET_MASK) == OFFSET_MASK);
+  endfunction
+
   function automatic margin_e phase_margin(phase_e phase);
     case (phase)
       PH_PROGRAM:    return MARGIN_PROGRAM_VERIFY;
@@ -118,6 +122,7 @@ module zmb_flash_sequencer
   queue_op_t                     op_nxt;
   addr_t                         word_r;
   addr_t                         word_nxt;
+  logic                          word_last_r;
   pulse_count_t                  pulses_r;
   pulse_count_t                  pulses_nxt;
   pulse_count_t                  soft_r;
@@ -134,6 +139,23 @@ module zmb_flash_sequencer
   logic                          result_valid_nxt;
   result_t                       result_r;
   result_t                       result_nxt;
+  logic                          preempt_r;
+
+  // Sampled read word
+  data_t                         rdata_r;
+  data_t                         rdata_nxt;
+  logic                          ones_r;
+  logic                          ones_nxt;
+  logic                          programmed_r;
+  logic                          programmed_nxt;
+  addr_t                         check_word_r;
+  addr_t                         check_word_nxt;
+  phase_e                        check_phase_r;
+  phase_e                        check_phase_nxt;
+  logic                          check_r;
+  logic                          check_nxt;
+  logic                          discard_r;
+  logic                          discard_nxt;
 
   // Macro pins
   addr_t                         addr_r;
@@ -160,14 +182,13 @@ module zmb_flash_sequencer
   // ---------------------------------------------------------------------------
   logic                          busy;
   data_t                         rdata;
-  logic                          rdata_ones;
-  logic                          programmed;
-  logic                          word_last;
   addr_t                         word_step;
   logic                          access_last;
   logic                          aborting;
   logic                          gate_open;
   logic                          pulse_on;
+  logic                          hold;
+  logic                          discard;
   logic                          timer_load;
   logic                          timer_last;
   width_t                        timer_width;
@@ -181,27 +202,30 @@ module zmb_flash_sequencer
 
   assign busy = i_flash.busy;
   assign rdata = i_flash.rdata;
-  assign rdata_ones = &rdata;
-  assign programmed = ((~op_r.data & rdata) == '0);
   assign word_step = word_r + 1'b1;
-  assign word_last   = op_r.mass ? ((word_r & MACRO_MASK) == MACRO_MASK) :
-                                   ((word_r & OFFSET_MASK) == OFFSET_MASK);
   assign access_last = (access_r == ACCESS_LAST);
   assign aborting = abort_r || (i_abort && element_r);
   assign gate_open = !i_halt_mode || (!i_diag_busy && !i_halted && !result_valid_r);
   assign pulse_on = prog_r || (erase_r && !suspend_r);
 
+  // The live preempt only holds off a pulse. Every other decision waits for
+  // the registered copy, which keeps the AHB address decode off the state.
+  assign hold = i_preempt && (state_r == S_WAIT || state_r == S_PULSE);
+
+  // A read issued behind a failing sweep word runs to its end unused
+  assign discard = discard_r || (check_r && !ones_r);
+
   assign prog_limit = (i_prog_max == '0) ? pulse_count_t'(1) : i_prog_max;
   assign erase_limit = (i_erase_max == '0) ? pulse_count_t'(1) : i_erase_max;
   assign soft_limit = (i_soft_max == '0) ? pulse_count_t'(1) : i_soft_max;
 
-  // Op ends with this read
+  // Op ends with the checked word
   always_comb begin
     case (phase_r)
-      PH_PROGRAM:    op_done = programmed || (pulses_r >= prog_limit);
-      PH_ERASE:      op_done = !rdata_ones && (pulses_r >= erase_limit);
-      PH_OVER_ERASE: op_done = rdata_ones && word_last;
-      PH_SOFT:       op_done = word_last && (rdata_ones || (soft_r >= soft_limit));
+      PH_PROGRAM:    op_done = programmed_r || (pulses_r >= prog_limit);
+      PH_ERASE:      op_done = !ones_r && (pulses_r >= erase_limit);
+      PH_OVER_ERASE: op_done = ones_r && word_last_r;
+      PH_SOFT:       op_done = word_last_r && (ones_r || (soft_r >= soft_limit));
       default:       op_done = 1'b1;
     endcase
   end
@@ -212,8 +236,10 @@ module zmb_flash_sequencer
   // never reach the next command.
   always_comb begin
     case (state_r)
-      S_IDLE:  op_ready = element_r ? (!aborting && gate_open) : !i_start;
-      S_READ:  op_ready = access_last && op_done && !aborting && element_r && !i_halt_mode;
+      S_IDLE: op_ready = element_r ? (!aborting && gate_open) : !i_start;
+      S_READ:
+      op_ready = access_last && (phase_r == PH_READ) && !aborting && element_r && !i_halt_mode;
+      S_CHECK: op_ready = op_done && !aborting && element_r && !i_halt_mode;
       default: op_ready = 1'b0;
     endcase
   end
@@ -241,6 +267,10 @@ module zmb_flash_sequencer
     endcase
   end
 
+  // Reloaded in every cycle of a wait for a new pulse, so the load does not
+  // depend on busy or on the preempt
+  assign timer_load = (state_r == S_WAIT) && (action_r == ACT_PULSE);
+
   zmb_pulse_timer u_pulse_timer (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -254,11 +284,14 @@ module zmb_flash_sequencer
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
-  logic enter_wait;
-  logic next_read;
-  logic load_op;
-  logic timeout;
-  logic emit;
+  logic   enter_wait;
+  logic   next_read;
+  logic   load_op;
+  logic   timeout;
+  logic   emit;
+  logic   speculate;
+  addr_t  speculate_word;
+  phase_e speculate_phase;
 
   always_comb begin
     state_nxt        = state_r;
@@ -274,6 +307,13 @@ module zmb_flash_sequencer
     abort_nxt        = aborting;
     result_valid_nxt = 1'b0;
     result_nxt       = result_r;
+    rdata_nxt        = rdata_r;
+    ones_nxt         = ones_r;
+    programmed_nxt   = programmed_r;
+    check_word_nxt   = check_word_r;
+    check_phase_nxt  = check_phase_r;
+    check_nxt        = 1'b0;
+    discard_nxt      = 1'b0;
     addr_nxt         = addr_r;
     wdata_nxt        = wdata_r;
     read_nxt         = read_r;
@@ -283,12 +323,14 @@ module zmb_flash_sequencer
     mass_nxt         = mass_r;
     suspend_nxt      = suspend_r;
     yield_nxt        = yield_r;
-    timer_load       = 1'b0;
     enter_wait       = 1'b0;
     next_read        = 1'b0;
     load_op          = 1'b0;
     timeout          = 1'b0;
     emit             = 1'b0;
+    speculate        = 1'b0;
+    speculate_word   = word_step;
+    speculate_phase  = phase_r;
 
     // Suspend left from an ended erase
     if (suspend_r && !erase_r && !busy) begin
@@ -308,38 +350,25 @@ module zmb_flash_sequencer
       end
 
       // -----------------------------------------------------------------------
-      S_CLAIM: begin
+      S_WAIT: begin
         if (aborting) begin
-          // A parked erase is ended only once the arbiter has let go
-          if (erase_r) begin
-            if (!i_preempt) begin
-              yield_nxt    = 1'b0;
-              erase_nxt    = 1'b0;
-              mass_nxt     = 1'b0;
-              watchdog_nxt = '0;
-              state_nxt    = S_ABORT;
-            end
+          if (erase_r && yield_r) begin
+            // A parked erase is ended only once the arbiter has let go
+            yield_nxt = i_preempt;
+            erase_nxt = i_preempt;
+            mass_nxt  = mass_r && i_preempt;
           end else begin
+            erase_nxt    = 1'b0;
+            mass_nxt     = 1'b0;
             watchdog_nxt = '0;
             state_nxt    = S_ABORT;
           end
-        end else if (!i_preempt) begin
-          yield_nxt    = 1'b0;
+        end else if (yield_r) begin
+          yield_nxt    = i_preempt;
           watchdog_nxt = '0;
-          state_nxt    = S_WAIT;
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      S_WAIT: begin
-        if (aborting) begin
-          erase_nxt    = 1'b0;
-          mass_nxt     = 1'b0;
+        end else if (preempt_r) begin
+          yield_nxt    = 1'b1;
           watchdog_nxt = '0;
-          state_nxt    = S_ABORT;
-        end else if (i_preempt) begin
-          yield_nxt = 1'b1;
-          state_nxt = S_CLAIM;
         end else if (!busy) begin
           case (action_r)
             ACT_READ: begin
@@ -350,8 +379,7 @@ module zmb_flash_sequencer
               state_nxt  = S_READ;
             end
             ACT_PULSE: begin
-              timer_load = 1'b1;
-              state_nxt  = S_PULSE;
+              state_nxt = S_PULSE;
               case (phase_r)
                 PH_ERASE: begin
                   pulses_nxt = pulses_r + 1'b1;
@@ -375,8 +403,11 @@ module zmb_flash_sequencer
               endcase
             end
             default: begin
+              // Also starts an erase whose first cycle was held off
               state_nxt = S_PULSE;
               if (phase_r == PH_ERASE) begin
+                erase_nxt   = 1'b1;
+                mass_nxt    = op_r.mass;
                 suspend_nxt = 1'b0;
               end else begin
                 prog_nxt = 1'b1;
@@ -392,104 +423,160 @@ module zmb_flash_sequencer
 
       // -----------------------------------------------------------------------
       S_READ: begin
+        discard_nxt = discard;
         if (!access_last) begin
           access_nxt = access_r + 1'b1;
         end else begin
-          read_nxt = 1'b0;
+          read_nxt    = 1'b0;
+          discard_nxt = 1'b0;
           if (aborting) begin
             watchdog_nxt = '0;
             state_nxt    = S_ABORT;
+          end else if (discard) begin
+            // Back to the failing word, whose sample is still held
+            word_nxt  = check_word_r;
+            phase_nxt = check_phase_r;
+            yield_nxt = preempt_r;
+            state_nxt = S_CHECK;
           end else begin
+            rdata_nxt       = rdata;
+            ones_nxt        = &rdata;
+            programmed_nxt  = ((~op_r.data & rdata) == '0);
+            check_word_nxt  = word_r;
+            check_phase_nxt = phase_r;
+
             case (phase_r)
               PH_READ: begin
                 emit = 1'b1;
                 result_nxt = make_result(RES_READ, 1'b0, op_r.addr, op_r.op_index, '0, rdata,
                                          op_r.data, END_OK);
-              end
-
-              PH_PROGRAM: begin
-                if (op_done) begin
-                  emit = 1'b1;
-                  result_nxt = make_result(
-                    RES_PROGRAM,
-                    !programmed,
-                    op_r.addr,
-                    op_r.op_index,
-                    pulses_r,
-                    rdata,
-                    op_r.data,
-                    END_OK
-                  );
+                if (take_op) begin
+                  load_op = 1'b1;
                 end else begin
-                  wdata_nxt  = op_r.data | ~rdata;
-                  action_nxt = ACT_PULSE;
-                  enter_wait = 1'b1;
+                  yield_nxt = 1'b1;
+                  state_nxt = S_IDLE;
                 end
               end
-
               PH_ERASE: begin
-                if (rdata_ones) begin
-                  next_read = 1'b1;
-                  if (word_last) begin
-                    phase_nxt = PH_OVER_ERASE;
-                    word_nxt  = sweep_first(op_r.mass, op_r.addr);
-                  end else begin
-                    word_nxt = word_step;
-                  end
-                end else if (op_done) begin
-                  emit = 1'b1;
-                  result_nxt = make_result(RES_ERASE, 1'b1, word_r, op_r.op_index, pulses_r, rdata,
-                                           ALL_ONES, END_OK);
-                end else begin
-                  action_nxt = ACT_PULSE;
-                  enter_wait = 1'b1;
+                speculate = 1'b1;
+                if (word_last_r) begin
+                  speculate_phase = PH_OVER_ERASE;
+                  speculate_word  = sweep_first(op_r.mass, op_r.addr);
                 end
               end
-
               PH_OVER_ERASE: begin
-                if (!rdata_ones) begin
+                speculate = !word_last_r;
+              end
+              default: ;
+            endcase
+
+            // Sweeps read the next word before this one is checked
+            if (speculate && !busy && !preempt_r) begin
+              check_nxt  = 1'b1;
+              word_nxt   = speculate_word;
+              phase_nxt  = speculate_phase;
+              read_nxt   = 1'b1;
+              addr_nxt   = speculate_word;
+              margin_nxt = phase_margin(speculate_phase);
+              access_nxt = '0;
+            end else if (phase_r != PH_READ) begin
+              yield_nxt = preempt_r;
+              state_nxt = S_CHECK;
+            end
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      S_CHECK: begin
+        if (aborting) begin
+          watchdog_nxt = '0;
+          state_nxt    = S_ABORT;
+        end else begin
+          case (phase_r)
+            PH_PROGRAM: begin
+              if (op_done) begin
+                emit = 1'b1;
+                result_nxt = make_result(
+                  RES_PROGRAM,
+                  !programmed_r,
+                  op_r.addr,
+                  op_r.op_index,
+                  pulses_r,
+                  rdata_r,
+                  op_r.data,
+                  END_OK
+                );
+              end else begin
+                wdata_nxt  = op_r.data | ~rdata_r;
+                action_nxt = ACT_PULSE;
+                enter_wait = 1'b1;
+              end
+            end
+
+            PH_ERASE: begin
+              if (ones_r) begin
+                next_read = 1'b1;
+                if (word_last_r) begin
+                  phase_nxt = PH_OVER_ERASE;
+                  word_nxt  = sweep_first(op_r.mass, op_r.addr);
+                end else begin
+                  word_nxt = word_step;
+                end
+              end else if (op_done) begin
+                emit = 1'b1;
+                result_nxt = make_result(RES_ERASE, 1'b1, word_r, op_r.op_index, pulses_r, rdata_r,
+                                         ALL_ONES, END_OK);
+              end else begin
+                action_nxt = ACT_PULSE;
+                enter_wait = 1'b1;
+              end
+            end
+
+            PH_OVER_ERASE: begin
+              if (!ones_r) begin
+                emit = 1'b1;
+                result_nxt = make_result(RES_REPAIRED, 1'b0, word_r, op_r.op_index, '0, rdata_r,
+                                         ALL_ONES, END_OK);
+                wdata_nxt = rdata_r;
+                soft_nxt = '0;
+                phase_nxt = PH_SOFT;
+                action_nxt = ACT_PULSE;
+                enter_wait = 1'b1;
+              end else if (!word_last_r) begin
+                word_nxt  = word_step;
+                next_read = 1'b1;
+              end
+            end
+
+            PH_SOFT: begin
+              if (!ones_r && soft_r < soft_limit) begin
+                wdata_nxt  = rdata_r;
+                action_nxt = ACT_PULSE;
+                enter_wait = 1'b1;
+              end else begin
+                if (!ones_r) begin
                   emit = 1'b1;
-                  result_nxt = make_result(RES_REPAIRED, 1'b0, word_r, op_r.op_index, '0, rdata,
-                                           ALL_ONES, END_OK);
-                  wdata_nxt = rdata;
-                  soft_nxt = '0;
-                  phase_nxt = PH_SOFT;
-                  action_nxt = ACT_PULSE;
-                  enter_wait = 1'b1;
-                end else if (!word_last) begin
+                  result_nxt = make_result(RES_OVER_ERASE, 1'b1, word_r, op_r.op_index, soft_r,
+                                           rdata_r, ALL_ONES, END_OK);
+                end
+                if (!word_last_r) begin
+                  phase_nxt = PH_OVER_ERASE;
                   word_nxt  = word_step;
                   next_read = 1'b1;
                 end
               end
+            end
 
-              default: begin
-                // Soft-program recheck
-                if (!rdata_ones && soft_r < soft_limit) begin
-                  wdata_nxt  = rdata;
-                  action_nxt = ACT_PULSE;
-                  enter_wait = 1'b1;
-                end else begin
-                  if (!rdata_ones) begin
-                    emit = 1'b1;
-                    result_nxt = make_result(RES_OVER_ERASE, 1'b1, word_r, op_r.op_index, soft_r,
-                                             rdata, ALL_ONES, END_OK);
-                  end
-                  if (!word_last) begin
-                    phase_nxt = PH_OVER_ERASE;
-                    word_nxt  = word_step;
-                    next_read = 1'b1;
-                  end
-                end
-              end
-            endcase
+            default: ;
+          endcase
 
-            if (op_done) begin
-              if (take_op) begin
-                load_op = 1'b1;
-              end else begin
-                yield_nxt = 1'b1;
-                state_nxt = S_IDLE;
-              end
+          if (op_done) begin
+            if (take_op) begin
+              load_op = 1'b1;
+            end else begin
+              yield_nxt = 1'b1;
+              state_nxt = S_IDLE;
             end
           end
         end
@@ -503,22 +590,22 @@ module zmb_flash_sequencer
           mass_nxt     = 1'b0;
           watchdog_nxt = '0;
           state_nxt    = S_ABORT;
-        end else if (timer_last) begin
+        end else if (timer_last && pulse_on) begin
           // A preempt in the last cycle lets the pulse end normally
           prog_nxt   = 1'b0;
           erase_nxt  = 1'b0;
           mass_nxt   = 1'b0;
           action_nxt = ACT_READ;
           enter_wait = 1'b1;
-        end else if (i_preempt) begin
-          if (phase_r == PH_ERASE) begin
+        end else if (preempt_r) begin
+          prog_nxt = 1'b0;
+          if (erase_r) begin
             suspend_nxt = 1'b1;
-          end else begin
-            prog_nxt = 1'b0;
           end
-          action_nxt = ACT_RESUME;
-          yield_nxt  = 1'b1;
-          state_nxt  = S_CLAIM;
+          action_nxt   = ACT_RESUME;
+          yield_nxt    = 1'b1;
+          watchdog_nxt = '0;
+          state_nxt    = S_WAIT;
         end
       end
 
@@ -539,7 +626,7 @@ module zmb_flash_sequencer
 
       // -----------------------------------------------------------------------
       S_ABORT: begin
-        if (i_preempt && !suspend_r) begin
+        if (preempt_r && !suspend_r) begin
           yield_nxt = 1'b1;
         end
         if (!busy) begin
@@ -602,11 +689,11 @@ module zmb_flash_sequencer
       case (i_op.kind)
         QOP_READ: begin
           phase_nxt = PH_READ;
-          if (state_r == S_READ) begin
-            next_read = 1'b1;
-          end else begin
+          if (state_r == S_IDLE) begin
             action_nxt = ACT_READ;
             enter_wait = 1'b1;
+          end else begin
+            next_read = 1'b1;
           end
         end
         QOP_PROGRAM: begin
@@ -631,7 +718,7 @@ module zmb_flash_sequencer
     // -------------------------------------------------------------------------
     if (next_read) begin
       action_nxt = ACT_READ;
-      if (!i_preempt && !busy) begin
+      if (!busy && !preempt_r && !yield_r) begin
         read_nxt   = 1'b1;
         addr_nxt   = (phase_nxt == PH_READ) ? op_nxt.addr : word_nxt;
         margin_nxt = phase_margin(phase_nxt);
@@ -642,11 +729,27 @@ module zmb_flash_sequencer
       end
     end
 
-    // Nothing is applied here, so the grant can follow the preempt at once
+    // Nothing is applied here, so the grant can follow the preempt at once.
+    // A grant already given is only taken back while the preempt is low.
     if (enter_wait) begin
       watchdog_nxt = '0;
-      yield_nxt    = i_preempt;
-      state_nxt    = i_preempt ? S_CLAIM : S_WAIT;
+      yield_nxt    = yield_r ? i_preempt : preempt_r;
+      state_nxt    = S_WAIT;
+    end
+
+    // -------------------------------------------------------------------------
+    // Pulse held off by the live preempt
+    // -------------------------------------------------------------------------
+    // Program drops, a running erase is suspended and a new erase does not
+    // start. The state follows in the next cycle from the registered preempt.
+    if (hold) begin
+      prog_nxt = 1'b0;
+      if (!erase_r) begin
+        erase_nxt = 1'b0;
+        mass_nxt  = 1'b0;
+      end else if (erase_nxt) begin
+        suspend_nxt = 1'b1;
+      end
     end
 
     if (emit) begin
@@ -665,6 +768,7 @@ module zmb_flash_sequencer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r        <= S_IDLE;
+      word_last_r    <= 1'b0;
       phase_r        <= PH_READ;
       action_r       <= ACT_READ;
       pulses_r       <= '0;
@@ -674,8 +778,16 @@ module zmb_flash_sequencer
       element_r      <= 1'b0;
       abort_r        <= 1'b0;
       result_valid_r <= 1'b0;
+      preempt_r      <= 1'b0;
+      ones_r         <= 1'b0;
+      programmed_r   <= 1'b0;
+      check_phase_r  <= PH_READ;
+      check_r        <= 1'b0;
+      discard_r      <= 1'b0;
     end else begin
       state_r        <= state_nxt;
+      // Registered, which keeps the 17-bit compare off the sweep decisions
+      word_last_r    <= sweep_last(op_nxt.mass, word_nxt);
       phase_r        <= phase_nxt;
       action_r       <= action_nxt;
       pulses_r       <= pulses_nxt;
@@ -685,14 +797,22 @@ module zmb_flash_sequencer
       element_r      <= element_nxt;
       abort_r        <= abort_nxt;
       result_valid_r <= result_valid_nxt;
+      preempt_r      <= i_preempt;
+      ones_r         <= ones_nxt;
+      programmed_r   <= programmed_nxt;
+      check_phase_r  <= check_phase_nxt;
+      check_r        <= check_nxt;
+      discard_r      <= discard_nxt;
     end
   end
 
   // Loaded before use
   always_ff @(posedge i_clk) begin
-    op_r     <= op_nxt;
-    word_r   <= word_nxt;
-    result_r <= result_nxt;
+    op_r         <= op_nxt;
+    word_r       <= word_nxt;
+    result_r     <= result_nxt;
+    rdata_r      <= rdata_nxt;
+    check_word_r <= check_word_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -767,9 +887,18 @@ module zmb_flash_sequencer
 
   a_pop_needs_idle_or_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   take_op |-> state_r == S_IDLE || state_r == S_READ);
+                   take_op |-> state_r == S_IDLE || state_r == S_READ || state_r == S_CHECK);
 
   a_result_not_while_inactive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid_r |-> $past(element_r));
+
+  a_pulse_off_only_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == S_PULSE && !pulse_on |-> preempt_r);
+
+  a_check_inside_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check_r || discard_r |-> state_r == S_READ && read_r &&
+                   (check_phase_r == PH_ERASE || check_phase_r == PH_OVER_ERASE));
 
 endmodule

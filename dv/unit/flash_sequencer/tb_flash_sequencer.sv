@@ -45,6 +45,7 @@ module tb_flash_sequencer;
     int          cycles;
     int          segments;
     longint      start;
+    logic        optional;
   } trace_t;
 
   // ---------------------------------------------------------------------------
@@ -535,10 +536,13 @@ module tb_flash_sequencer;
   logic       yield_q = 1'b1;
   int         arb_pulse_done = 0;
   int         applied_run = 0;
+  int         preempt_raises = 0;
+  int         dropped_seen = 0;
 
   always @(posedge clk) begin
     preempt_q <= preempt;
     yield_q   <= yield;
+    if (preempt && !preempt_q) preempt_raises++;
     if (yield_q && !yield && preempt_q && rst_n && rst_q) fail("yield dropped while preempt high");
     if (arb_read && !yield) fail("functional read without the grant");
 
@@ -675,7 +679,17 @@ module tb_flash_sequencer;
     entry.cycles   = cycles;
     entry.segments = 1;
     entry.start    = 0;
+    entry.optional = 1'b0;
     return entry;
+  endfunction
+
+  // A sweep read already issued behind a failing word. It is dropped, and a
+  // preempt at its issue edge can leave it out.
+  function automatic void ref_dropped_read(int a, margin_e margin);
+    trace_t entry;
+    entry = trace_entry(TR_READ, addr_t'(a), margin, '0, 1'b0, 0);
+    entry.optional = 1'b1;
+    exp_trace.push_back(entry);
   endfunction
 
   function automatic result_t make_res(result_kind_e kind, logic failed, addr_t addr,
@@ -782,6 +796,10 @@ module tb_flash_sequencer;
         pulses++;
         while (word < count) begin
           rd = ref_sense(first + word, MARGIN_ERASE_VERIFY);
+          if (rd != ONES) begin
+            if (word + 1 < count) ref_dropped_read(first + word + 1, MARGIN_ERASE_VERIFY);
+            else ref_dropped_read(first, MARGIN_OVER_ERASE);
+          end
           if (rd == ONES) begin
             word++;
           end else if (pulses < eff(int'(erase_max))) begin
@@ -797,6 +815,7 @@ module tb_flash_sequencer;
         for (word = 0; word < count; word++) begin
           a  = first + word;
           rd = ref_sense(a, MARGIN_OVER_ERASE);
+          if (rd != ONES && word + 1 < count) ref_dropped_read(a + 1, MARGIN_OVER_ERASE);
           if (rd != ONES) begin
             exp_res.push_back(make_res(
                               RES_REPAIRED, 1'b0, addr_t'(a), o.op_index, 0, rd, ONES, END_OK));
@@ -934,31 +953,63 @@ module tb_flash_sequencer;
     );
   endfunction
 
+  function automatic logic trace_match(trace_t g, trace_t e);
+    return g.kind == e.kind && g.addr == e.addr && g.margin == e.margin && g.wdata == e.wdata &&
+        g.mass == e.mass && g.cycles == e.cycles;
+  endfunction
+
+  // Optional entries are matched when present, and are required when no
+  // preempt was seen
   task automatic compare_trace();
-    if (got_trace.size() != exp_trace.size())
-      fail($sformatf("%0d macro operations, expected %0d", got_trace.size(), exp_trace.size()));
+    int g;
+    int optional_seen;
+    g = 0;
+    optional_seen = 0;
     foreach (exp_trace[i]) begin
-      trace_t g;
-      trace_t e;
-      g = got_trace[i];
-      e = exp_trace[i];
-      if (g.kind != e.kind || g.addr != e.addr || g.margin != e.margin || g.wdata != e.wdata ||
-          g.mass != e.mass || g.cycles != e.cycles)
-        fail($sformatf("operation %0d: got %s, expected %s", i, trace_text(g), trace_text(e)));
+      if (g < got_trace.size() && trace_match(got_trace[g], exp_trace[i])) begin
+        if (exp_trace[i].optional) optional_seen++;
+        g++;
+      end else if (!exp_trace[i].optional || preempt_raises == 0) begin
+        if (g >= got_trace.size())
+          fail($sformatf("%0d macro operations, expected more", got_trace.size()));
+        fail($sformatf(
+             "operation %0d: got %s, expected %s",
+             g,
+             trace_text(
+                 got_trace[g]
+             ),
+             trace_text(
+                 exp_trace[i]
+             )
+             ));
+      end
     end
+    if (g != got_trace.size())
+      fail($sformatf("%0d macro operations, %0d expected", got_trace.size(), g));
+    dropped_seen = optional_seen;
+    $display("  %0d macro operations, %0d dropped sweep reads", g, optional_seen);
   endtask
 
-  // Reads not split by a pulse start exactly T_ACC apart
+  function automatic logic sweep_margin(margin_e margin);
+    return margin == MARGIN_ERASE_VERIFY || margin == MARGIN_OVER_ERASE;
+  endfunction
+
+  // Reads of an element and of a sweep start exactly T_ACC apart. After a
+  // word that decides the next step (program verify, soft-program recheck,
+  // last sweep word, dropped sweep read) the next read may come a cycle later.
   task automatic check_back_to_back(int from);
+    longint gap;
+    logic   strict;
     for (int i = from + 1; i < got_trace.size(); i++) begin
-      if (got_trace[i].kind == TR_READ && got_trace[i-1].kind == TR_READ &&
-          got_trace[i].start - got_trace[i-1].start != longint'(T_ACC))
-        fail($sformatf(
-             "reads %0d and %0d start %0d cycles apart",
-             i - 1,
-             i,
-             got_trace[i].start - got_trace[i-1].start
-             ));
+      if (got_trace[i].kind == TR_READ && got_trace[i-1].kind == TR_READ) begin
+        gap = got_trace[i].start - got_trace[i-1].start;
+        strict = (got_trace[i-1].margin == MARGIN_NORMAL && got_trace[i].margin == MARGIN_NORMAL) ||
+            (sweep_margin(got_trace[i-1].margin) && sweep_margin(got_trace[i].margin) &&
+            !(got_trace[i-1].margin == MARGIN_OVER_ERASE && i >= 2 &&
+              got_trace[i-2].kind == TR_PROG));
+        if (strict ? (gap != longint'(T_ACC)) : (gap < longint'(T_ACC) || gap > longint'(T_ACC + 1)))
+          fail($sformatf("reads %0d and %0d start %0d cycles apart", i - 1, i, gap));
+      end
     end
   endtask
 

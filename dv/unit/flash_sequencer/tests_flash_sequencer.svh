@@ -160,7 +160,8 @@ task automatic test_erase_exhaust();
   finish_checks();
   if (got_res.size() != 2 || got_res[0].kind != RES_ERASE || got_res[0].pulses != 3)
     fail("erase exhaustion record");
-  if (count_kind(TR_READ, 0) != 7 + 3) fail("sweep went on after the erase failed");
+  // Every failing verify of word 7 also leaves one dropped read of word 8
+  if (count_kind(TR_READ, 0) != 7 + 3 + 3) fail("sweep went on after the erase failed");
 endtask
 
 task automatic test_over_erase();
@@ -188,6 +189,35 @@ task automatic test_over_erase();
   foreach (got_res[i]) if (got_res[i].kind == RES_REPAIRED) repaired++;
   if (repaired != 4) fail("over-erase repairs");
   if (got_res[4].kind != RES_OVER_ERASE || got_res[4].pulses != 4) fail("over-erase exhaustion");
+endtask
+
+// Failing words at the ends of both sweeps
+task automatic test_sweep_edges();
+  queue_op_t ops[$];
+  int base;
+  int last;
+  base = 3 * SECTOR_WORDS;
+  last = base + SECTOR_WORDS - 1;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  cfg_erase_need[last]             = 2;
+  cfg_oe_mask[last-1]              = 72'h100;
+  cfg_oe_mask[last]                = 72'h3 << 40;
+  cfg_soft_need[last]              = 2;
+  cfg_erase_need[2*SECTOR_WORDS-1] = 4;
+  set_max(8, 8, 4);
+  load_model();
+  ops.push_back(make_op(QOP_ERASE, base, ONES, 0));
+  ops.push_back(make_op(QOP_READ, last, ONES, 1));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  set_max(8, 2, 4);
+  ops.delete();
+  ops.push_back(make_op(QOP_ERASE, SECTOR_WORDS, ONES, 0));
+  ops.push_back(make_op(QOP_READ, 0, cfg_content[0], 1));
+  ops.push_back(end_op());
+  run_and_check(ops, 1'b1);
+  finish_checks();
+  if (dropped_seen != 4) fail($sformatf("%0d dropped sweep reads, expected 4", dropped_seen));
 endtask
 
 task automatic test_mass_erase();
@@ -716,6 +746,7 @@ task automatic run_test(string name);
     "erase_exhaust":     test_erase_exhaust();
     "over_erase":        test_over_erase();
     "mass_erase":        test_mass_erase();
+    "sweep_edges":       test_sweep_edges();
     "watchdog":          test_watchdog();
     "abort":             test_abort();
     "abort_random":      test_abort_random();
