@@ -129,12 +129,13 @@ step of a pulse that has run t cycles of a width w is
 floor(step x t / w), taken on the total time of the operation, so a pulse
 applied in parts gives the same result as one pulse.
 
-A program pulse is a soft program when it starts at the address and with
-exactly the data of the last over-erase check read (margin 3), that read
-returned at least one 0 bit, and no pulse has started since. The
-sequencer's soft-program pulses always meet this rule, and an ordinary
-program with the same data after an over-erase check with a 0 bit is not
-expected.
+A program pulse is a soft program when its data is exactly the result of
+the last over-erase check read (margin 3) of its word, that read returned at
+least one 0 bit, and no pulse has started since. Reads of other words in
+between do not matter, because the sequencer may read the next word of the
+sweep before it checks the failing one. The sequencer's soft-program pulses
+always meet this rule, and an ordinary program with the same data after an
+over-erase check with a 0 bit is not expected.
 
 4.1 Split, suspended and aborted pulses
 ---------------------------------------

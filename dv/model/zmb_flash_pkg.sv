@@ -230,6 +230,7 @@ package zmb_flash_pkg;
 
     // last over-erase check read, for soft program recognition
     protected bit             check_valid;
+    protected data_t          check_words[int unsigned];
     protected addr_t          check_addr;
     protected data_t          check_data;
 
@@ -518,6 +519,7 @@ package zmb_flash_pkg;
         check_valid = 1'b1;
         check_addr  = addr;
         check_data  = value;
+        check_words[word_index(addr)] = value;
       end
 
       reads++;
@@ -583,6 +585,7 @@ package zmb_flash_pkg;
       pulse_open         = 1'b1;
       pulse_pending      = 1'b0;
       check_valid        = 1'b0;
+      check_words.delete();
       foreach (faults[f]) faults[f].applied = 0;
     endfunction
 
@@ -596,7 +599,8 @@ package zmb_flash_pkg;
         return;
       end
       close_pending();
-      is_soft = check_valid && check_addr == addr && check_data == data && !(&check_data);
+      is_soft = check_words.exists(word_index(addr)) && check_words[word_index(addr)] == data &&
+          !(&data);
       open_pulse(is_soft ? FLASH_SOFT_PROGRAM : FLASH_PROGRAM, addr, data, start_cycle);
       pulse_width = is_soft ? soft_width : program_width;
     endfunction

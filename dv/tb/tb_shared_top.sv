@@ -1770,6 +1770,8 @@ module tb_shared_top;
 
   // One pass over the March, returning the test operations and every result read back
   task automatic compare_pass(bit traffic, output string trace[$], output int split);
+    bit failed_sweep_word;
+    bit after_program;
     element_t elements[$];
     int first_op;
     int first_log;
@@ -1829,9 +1831,21 @@ module tb_shared_top;
       trace.push_back($sformatf("HIST%0d %0d", i, data));
     end
     split = 0;
+    failed_sweep_word = 0;
+    after_program = 0;
     for (int i = first_op; i < monitor0.ops.size(); i++) begin
       zmb_pin_op op = monitor0.ops[i];
       if (op.functional) continue;
+
+      // The sweep read issued behind a failing word is dropped, and traffic
+      // can leave it out, so it is not compared
+      if (failed_sweep_word && op.kind == PIN_READ && op.margin >= 2) begin
+        failed_sweep_word = 0;
+        continue;
+      end
+      failed_sweep_word = op.kind == PIN_READ && op.margin >= 2 && op.data != '1 && !after_program;
+      after_program = op.kind == PIN_PROGRAM;
+
       if (op.pieces > 1 || op.suspends > 0) split++;
       trace.push_back($sformatf(
                       "op %0d %05h %018h margin %0d mass %0d cycles %0d",

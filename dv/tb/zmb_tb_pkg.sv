@@ -360,6 +360,11 @@ package zmb_tb_pkg;
     bit                   pulse_cut;
     int                   last_bin;
 
+    // Sweep read the design may issue behind a failing word and drop
+    bit                   dropped_pending;
+    bit            [16:0] dropped_addr;
+    bit            [ 1:0] dropped_margin;
+
     function new(zmb_geometry geometry);
       this.geometry = geometry;
       reset();
@@ -516,6 +521,7 @@ package zmb_tb_pkg;
       first_error_op = null;
       ops_consumed = 0;
       pulse_cut = 0;
+      dropped_pending = 0;
       last_bin = -1;
       soft_first_used = 0;
       soft_latest_used = 0;
@@ -687,6 +693,12 @@ package zmb_tb_pkg;
       bit [16:0] word_addr;
       bit [71:0] unprogrammed;
 
+      // The read right behind a failing sweep word is optional and unchecked
+      if (dropped_pending) begin
+        dropped_pending = 0;
+        if (op.kind == PIN_READ && op.addr == dropped_addr && op.margin == dropped_margin) return 1;
+      end
+
       // Only the last pulse of an aborted element may be cut short
       if (pulse_cut) begin
         why = $sformatf("operation %s after a pulse cut short", op.sprint());
@@ -758,6 +770,11 @@ package zmb_tb_pkg;
         STEP_ERASE_VERIFY: begin
           if (op.kind != PIN_READ || op.addr != word_addr || op.margin != MARGIN_ERASE_VERIFY)
             return mismatch(op, why);
+          if (op.data != ALL_ONES) begin
+            dropped_pending = 1;
+            dropped_addr    = (word_index + 1 < word_count) ? word_addr + 17'd1 : word_base;
+            dropped_margin  = (word_index + 1 < word_count) ? MARGIN_ERASE_VERIFY : MARGIN_OVER_ERASE;
+          end
           if (op.data == ALL_ONES) begin
             word_index++;
             if (word_index == word_count) begin
@@ -779,6 +796,9 @@ package zmb_tb_pkg;
             word_index++;
             if (word_index == word_count) next_qop();
           end else begin
+            dropped_pending = word_index + 1 < word_count;
+            dropped_addr    = word_addr + 17'd1;
+            dropped_margin  = MARGIN_OVER_ERASE;
             add_fail(FAIL_OVER_ERASE_REPAIRED, word_addr, q.op_index, 0, 0, op.data, ALL_ONES, op);
             soft_pulses      = 0;
             expected_wdata   = op.data;
