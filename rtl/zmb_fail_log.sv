@@ -36,6 +36,7 @@ module zmb_fail_log
   logic         [LOG_COUNT_W-1:0] count_nxt;
   logic         [ OVERFLOW_W-1:0] overflow_r;
   logic         [ OVERFLOW_W-1:0] overflow_nxt;
+  logic         [ OVERFLOW_W-1:0] overflow_inc;
   logic                           saturated_r;
   logic                           saturated_nxt;
 
@@ -62,6 +63,10 @@ module zmb_fail_log
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
+  // The increment is formed apart from the pop and clear decisions, which
+  // arrive late from the register port, so they only steer a mux.
+  assign overflow_inc = overflow_r + OVERFLOW_W'(1);
+
   always_comb begin
     if (i_clear) begin
       read_ptr_nxt  = '0;
@@ -73,7 +78,7 @@ module zmb_fail_log
       read_ptr_nxt  = read_ptr_r + PTR_W'(pop_taken);
       write_slot    = write_ptr_r;
       count_nxt     = count_r - LOG_COUNT_W'(pop_taken) + LOG_COUNT_W'(store);
-      overflow_nxt  = overflow_r + OVERFLOW_W'(count_up);
+      overflow_nxt  = count_up ? overflow_inc : overflow_r;
       saturated_nxt = saturated_r || saturate;
     end
     write_ptr_nxt = write_slot + PTR_W'(store);

@@ -40,7 +40,9 @@ module zmb_histogram
     end
   end
 
-  assign o_read_count = bin_r[i_read_bin];
+  // A read returns the bin as it stands after this cycle, so a read that meets
+  // the registered clear of the cycle before already sees the cleared bins
+  assign o_read_count = bin_nxt[i_read_bin];
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -129,6 +129,7 @@ module zmb_wrapper
   element_t  wir_r;
   logic      start_r;
   logic      abort_r;
+  logic      hist_clear_r;
   logic      refused_r;
   logic      finish_r;
   logic      aborted_r;
@@ -189,6 +190,7 @@ module zmb_wrapper
       locked_r     <= 1'b0;
       start_r      <= 1'b0;
       abort_r      <= 1'b0;
+      hist_clear_r <= 1'b0;
       refused_r    <= 1'b0;
       finish_r     <= 1'b0;
       aborted_r    <= 1'b0;
@@ -198,6 +200,7 @@ module zmb_wrapper
       locked_r     <= locked_nxt;
       start_r      <= wir_load;
       abort_r      <= control_write & i_reg_wdata[CONTROL_ABORT] & locked_r;
+      hist_clear_r <= control_write & i_reg_wdata[CONTROL_HIST_CLEAR];
       refused_r    <= refused_nxt;
       finish_r     <= finish_nxt;
       aborted_r    <= aborted_nxt;
@@ -206,8 +209,10 @@ module zmb_wrapper
     end
   end
 
-  // Log, histogram and continue act in the cycle of the write, so a read in the
-  // next APB setup phase already sees their effect. Abort is registered, and
+  // Log pop, log clear and continue act in the cycle of the write, so a read in
+  // the next APB setup phase already sees their effect. The histogram clear is
+  // registered for timing, and the histogram read shows the bins as they stand
+  // after the cycle, which hides the extra cycle. Abort is registered too, and
   // dropped when the element ended in the cycle after the write.
   logic continue_pulse;
   logic abort_pulse;
@@ -219,7 +224,7 @@ module zmb_wrapper
   assign abort_pulse      = abort_r & locked_r;
   assign log_pop_pulse    = control_write & i_reg_wdata[CONTROL_LOG_POP];
   assign log_clear_pulse  = control_write & i_reg_wdata[CONTROL_LOG_CLEAR];
-  assign hist_clear_pulse = control_write & i_reg_wdata[CONTROL_HIST_CLEAR];
+  assign hist_clear_pulse = hist_clear_r;
 
   // ---------------------------------------------------------------------------
   // Test datapath

@@ -186,7 +186,7 @@ package diag_model_pkg;
       int         bin;
       fail_type_e fail_type;
 
-      // Read port sees the state before the edge
+      // Read port sees the state before the edge, except the histogram
       read_data = s.read ? reg_value(s.read_addr) : '0;
       if (s.read && s.read_addr == REG_ERR_ADDR) begin
         snapshot_rdata   = err.rdata;
@@ -237,6 +237,12 @@ package diag_model_pkg;
       if (pending_valid && pending_result.kind == RES_PROGRAM) begin
         bin = pending_fail ? 0 : int'(pending_result.pulses);
         if (hist[bin] < COUNTER_MAX) hist[bin]++;
+      end
+
+      // Histogram reads see the bins as they stand after the edge
+      if (s.read && int'(s.read_addr) >= int'(REG_HIST_BASE) &&
+          int'(s.read_addr) < int'(REG_HIST_BASE) + HIST_BINS) begin
+        read_data = hist[int'(s.read_addr)-int'(REG_HIST_BASE)];
       end
 
       // Element status
