@@ -1,0 +1,5 @@
+-f rtl/shared.f
+rtl/zmb_instr_rom.sv
+dv/model/zmb_flash_pkg.sv
+dv/model/zmb_flash_model.sv
+dv/campaign/tb_campaign.sv
