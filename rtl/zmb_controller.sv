@@ -196,7 +196,7 @@ module zmb_controller
   always_comb begin
     case (sys_command)
       CMD_STATUS:          sys_refused = 1'b0;
-      CMD_LOAD_RAM:        sys_refused = prog_running;
+      CMD_LOAD_RAM:        sys_refused = prog_running | (prog_state_r == PROG_HALTED);
       CMD_WRITE_SPARE:     sys_refused = ~wrapper_present | wrapper_locked;
       CMD_READ_SPARE:      sys_refused = 1'b0;
       CMD_START:           sys_refused = prog_running;
