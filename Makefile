@@ -1,0 +1,119 @@
+# =============================================================================
+# Makefile: lint, tests, elaboration check, mutants and synthesis
+# =============================================================================
+
+include tools/tools.mk
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+BUILD_DIR      := build
+PYTHON         ?= python3
+JOBS           ?= $(shell nproc 2>/dev/null || echo 1)
+TEST_TIMEOUT   ?= 600
+MUTANT_TIMEOUT ?= 300
+TESTS          ?=
+MUTANT_SEED    ?= 1
+MUTANT_COUNT   ?= 30
+UNITS          ?=
+MUTANT_TESTS   ?=
+
+LINT_WAIVERS   := rtl/lint_waivers.vlt
+
+# Shipped builds
+SHARED_F       := rtl/shared.f
+SHARED_TOP     := zmb_shared_top
+DEDICATED_F    := rtl/dedicated.f
+DEDICATED_TOP  := zmb_dedicated_top
+
+export PYTHONDONTWRITEBYTECODE := 1
+
+# The test scripts take the simulator command from the environment
+export SIM
+export SIM_RUN
+export SIM_BUILD
+
+# Full-size synthesis, run outside CI
+include tools/synth.mk
+
+.PHONY: help lint test elab mutants mutants-draw clean
+
+# -----------------------------------------------------------------------------
+# Help
+# -----------------------------------------------------------------------------
+help:
+	@echo "make lint          lint every shipped build (fails on any warning)"
+	@echo "make test          run every registered test, $(JOBS) at a time"
+	@echo "make test TESTS=re run the tests whose name matches re"
+	@echo "make elab          synthesis elaboration check of every shipped build"
+	@echo "make mutants       run the mutant table rows of the enabled units"
+	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
+	@echo "                   draw mutant rows for units not yet drawn"
+	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
+	@echo "make clean         remove $(BUILD_DIR)/"
+
+# -----------------------------------------------------------------------------
+# Lint and elaboration per shipped build
+# -----------------------------------------------------------------------------
+# $(1) build name, $(2) file list, $(3) top module, $(4) required or optional.
+# A missing optional build is reported and skipped, a missing required one fails.
+define SHIPPED_BUILD
+.PHONY: lint-$(1) elab-$(1)
+ifneq ($(wildcard $(2)),)
+lint-$(1):
+	@echo "lint: $(1) build, top $(3)"
+	$$(call LINT_VERILATOR,$(3),$(2),$(LINT_WAIVERS))
+	$$(call LINT_SLANG,$(3),$(2))
+	@echo "lint: $(1) build clean"
+
+elab-$(1):
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab: $(1) build, top $(3)"
+	@$$(call ELAB_CHECK,$(3),$(2),$(BUILD_DIR)/elab/$(1).log)
+	@echo "elab: $(1) build clean"
+else ifeq ($(4),required)
+lint-$(1) elab-$(1):
+	@echo "$$@: file list $(2) of the $(1) build is missing" >&2
+	@exit 1
+else
+lint-$(1) elab-$(1):
+	@echo "$$@: the $(1) build is not present ($(2) missing), skipped"
+endif
+endef
+
+$(eval $(call SHIPPED_BUILD,shared,$(SHARED_F),$(SHARED_TOP),required))
+$(eval $(call SHIPPED_BUILD,dedicated,$(DEDICATED_F),$(DEDICATED_TOP),optional))
+
+lint: lint-shared lint-dedicated
+
+elab: elab-shared elab-dedicated
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --log-dir $(BUILD_DIR)/test $(if $(TESTS),--filter '$(TESTS)')
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --log-dir $(BUILD_DIR)/mutants
+
+# Drawn once per unit, then committed. The script refuses to redraw a unit.
+mutants-draw:
+	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw UNITS='unit ...'" >&2; exit 1; }
+	$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --count $(MUTANT_COUNT) \
+	  $(addprefix --test ,$(MUTANT_TESTS)) $(UNITS)
+
+# -----------------------------------------------------------------------------
+# Clean
+# -----------------------------------------------------------------------------
+clean:
+	rm -rf $(BUILD_DIR)

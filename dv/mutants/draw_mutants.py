@@ -1,0 +1,398 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw_mutants.py: draw one-line RTL faults into the mutant table
+# =============================================================================
+
+import argparse
+import os
+import random
+import re
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+import run_tests  # noqa: E402
+
+TABLE = "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "operator"]
+
+# -----------------------------------------------------------------------------
+# Fault operators
+# -----------------------------------------------------------------------------
+# Each operator is a pattern and its replacement, applied to one occurrence
+# inside an expression of the line (a condition or the right-hand side). One
+# more, hold_register, turns "x_nxt = ..." into "x_nxt = x_r".
+OPERATORS = [
+    ("eq_to_ne",      r"(?<![=!<>])==(?!=)",                      "!="),
+    ("ne_to_eq",      r"!=(?!=)",                                 "=="),
+    ("and_to_or",     r"&&",                                      "||"),
+    ("or_to_and",     r"\|\|",                                    "&&"),
+    ("lt_to_le",      r"(?<![<=!>-])<(?![<=])",                   "<="),
+    ("le_to_lt",      r"(?<![<=!>])<=",                           "<"),
+    ("gt_to_ge",      r"(?<![>=!<-])>(?![>=])",                   ">="),
+    ("ge_to_gt",      r"(?<![>=!<])>=",                           ">"),
+    ("one_to_zero",   r"1'b1",                                    "1'b0"),
+    ("zero_to_one",   r"1'b0",                                    "1'b1"),
+    ("drop_not",      r"!(?!=)",                                  ""),
+    ("drop_invert",   r"~(?![&|^])",                              ""),
+    ("plus_to_minus", r"\+(?=\s*(?:1\b|1'b1\b|\d*'d1\b))",        "-"),
+    ("minus_to_plus", r"(?<=[\w)\]\s])-(?=\s*(?:1\b|1'b1\b|\d*'d1\b))", "+"),
+    ("band_to_bor",   r"(?<=[\w)\]'}])\s*&(?![&=])(?=\s*[\w(~{'])", " |"),
+    ("bor_to_band",   r"(?<=[\w)\]'}])\s*\|(?![|=])(?=\s*[\w(~{'])", " &"),
+]
+
+CONTROL_NAMES = re.compile(
+    r"state|_en\b|_en_|enable|valid|ready|busy|start|done|lock|halt|abort|pending|active|"
+    r"req|ack|stall|flush|push|pop|full|empty|last|first|error|fail|refused|finish|"
+    r"yield|preempt|suspend|wait|hit|match|sel|grant|go\b|_ok\b",
+    re.IGNORECASE)
+CONDITION_LINE = re.compile(r"^\s*(end\s+)?(else\s+)?if\s*\(|^\s*(unique\s+|priority\s+)?case[zx]?\s*\(")
+SKIP_LINE = re.compile(
+    r"^\s*(localparam|parameter|input|output|inout|typedef|import|module|endmodule|package|"
+    r"function|endfunction|task|endtask|genvar|for\b|always|initial|final|default\s*:|"
+    r"logic|wire|reg|bit|int|integer|begin|end\b|`)")
+ASSERTION_START = re.compile(r"\b(assert|assume|cover|restrict)\s+(property|final)?\b|\bproperty\b|\bsequence\b")
+ASSERTION_END = re.compile(r"\bendproperty\b|\bendsequence\b")
+
+
+# -----------------------------------------------------------------------------
+# Line analysis
+# -----------------------------------------------------------------------------
+def strip_comments(lines):
+    """Yield (number, code) with comments removed."""
+    in_block = False
+    for number, raw in enumerate(lines, start=1):
+        code = []
+        index = 0
+        text = raw.rstrip("\n")
+        while index < len(text):
+            if in_block:
+                end = text.find("*/", index)
+                if end < 0:
+                    index = len(text)
+                else:
+                    in_block = False
+                    index = end + 2
+                continue
+            if text.startswith("/*", index):
+                in_block = True
+                index += 2
+                continue
+            if text.startswith("//", index):
+                break
+            code.append(text[index])
+            index += 1
+        yield number, "".join(code)
+
+
+def masked_depths(code):
+    """Paren depth per character, and a mask of characters inside [] or {}."""
+    depth = []
+    inside_select = []
+    paren = 0
+    bracket = 0
+    for char in code:
+        if char == "(":
+            paren += 1
+        if char in "[{":
+            bracket += 1
+        depth.append(paren)
+        inside_select.append(bracket > 0)
+        if char == ")":
+            paren = max(0, paren - 1)
+        if char in "]}":
+            bracket = max(0, bracket - 1)
+    return depth, inside_select
+
+
+def assignment_at(code, start, depth, level):
+    """Index just past the first assignment operator at the given paren level."""
+    index = start
+    while index < len(code):
+        if depth[index] == level:
+            if code.startswith("<=", index) and (index == 0 or code[index - 1] not in "<"):
+                before = code[:index].rstrip()
+                if before and (before[-1].isalnum() or before[-1] in "_]"):
+                    return index + 2
+            if code[index] == "=" and code[index - 1:index] not in ("=", "!", "<", ">") \
+                    and code[index + 1:index + 2] != "=":
+                return index + 1
+        index += 1
+    return -1
+
+
+def expression_regions(code):
+    """Spans of the line that hold conditions or right-hand sides."""
+    depth, _ = masked_depths(code)
+    regions = []
+    match = CONDITION_LINE.search(code)
+    start = 0
+    if match:
+        open_index = match.end() - 1
+        close_index = open_index + 1
+        while close_index < len(code) and not (code[close_index] == ")" and depth[close_index] == depth[open_index]):
+            close_index += 1
+        regions.append((open_index + 1, close_index))
+        start = close_index + 1
+    assign = -1
+    if start < len(code):
+        assign = assignment_at(code, start, depth, depth[start])
+    if assign >= 0:
+        end = code.find(";", assign)
+        regions.append((assign, end if end >= 0 else len(code)))
+    return regions, bool(match)
+
+
+HOLD_TARGET = re.compile(r"^\s*(?:assign\s+)?([A-Za-z_]\w*)_nxt\s*<?=$")
+
+
+def line_mutations(code, regions, kinds):
+    _, inside_select = masked_depths(code)
+    mutations = []
+
+    # A next-state value that keeps the register stands for a lost update. The
+    # whole statement must be on this line, and the register must exist.
+    if regions:
+        begin, end = regions[-1]
+        target = HOLD_TARGET.match(code[:begin])
+        if target and code[end:end + 1] == ";" and f"{target.group(1)}_r" in kinds \
+                and code[begin:end].strip() != f"{target.group(1)}_r":
+            mutations.append(("hold_register", begin, end, f" {target.group(1)}_r"))
+
+    for name, pattern, replacement in OPERATORS:
+        for begin, end in regions:
+            for found in re.finditer(pattern, code[begin:end]):
+                at = begin + found.start()
+                if inside_select[at]:
+                    continue
+                new = code[:at] + replacement + code[begin + found.end():]
+                if new != code:
+                    mutations.append((name, at, begin + found.end(), replacement))
+    return mutations
+
+
+IDENTIFIER = re.compile(r"(?<!')\b[A-Za-z_]\w*\b")
+CONSTANT = re.compile(r"^\s*('[01xz]|\d*'[bdh][0-9a-fA-F_xz]+|\d+|[A-Z][A-Z0-9_]*)\s*$")
+
+
+def elaboration_only(code, regions):
+    """A condition on parameters alone is settled before simulation starts."""
+    names = [name for begin, end in regions for name in IDENTIFIER.findall(code[begin:end])]
+    return bool(names) and all(name.isupper() or name.startswith("$") for name in names)
+
+
+def reset_value(code, regions):
+    """A register loaded with a constant by a non-blocking assignment is a reset value."""
+    begin, end = regions[-1]
+    return code[:begin].rstrip().endswith("<=") and bool(CONSTANT.match(code[begin:end]))
+
+
+DECLARATION = re.compile(
+    r"^\s*(?:(?:input|output|inout)\s+)?(?:var\s+)?(logic|bit|wire|reg|[A-Za-z_]\w*_[et])\b"
+    r"\s*(?:signed\s+|unsigned\s+)?((?:\[[^\]]*\]\s*)*)([A-Za-z_][\w\s,]*?)\s*[;,)=]?\s*$")
+
+
+def declared_kinds(code_lines):
+    """Names declared in the file: one_bit, state or word."""
+    kinds = {}
+    for code in code_lines:
+        match = DECLARATION.match(code)
+        if not match:
+            continue
+        base, packed, names = match.groups()
+        if base in ("logic", "bit", "wire", "reg"):
+            kind = "one_bit" if not packed.strip() else ("vector" if packed.count("[") == 1 else "word")
+        else:
+            kind = "state" if "state" in base else "word"
+        for name in re.split(r"[\s,]+", names.strip()):
+            if name:
+                kinds[name] = kind
+    return kinds
+
+
+def is_control(code, regions, is_condition, kinds):
+    """Conditions, and values of flags and states, are control. Words are datapath."""
+    if is_condition:
+        return True
+    left = code[:regions[-1][0]]
+    target = re.match(r"^\s*(?:assign\s+)?([A-Za-z_]\w*)(\s*\[[^\]:]*\])?", left)
+    kind = kinds.get(target.group(1)) if target else None
+    if kind is None or "." in left:
+        return "?" in code or bool(CONTROL_NAMES.search(left))
+    index = target.group(2)
+    if kind in ("one_bit", "state"):
+        return True
+    return kind == "vector" and bool(index) and "+:" not in index and "-:" not in index
+
+
+def candidates(root, path):
+    """Mutable lines of one RTL file: (line, kind, mutations, text)."""
+    with open(os.path.join(root, path), encoding="utf-8") as handle:
+        raw_lines = handle.readlines()
+
+    found = []
+    in_assertion = False
+    kinds = declared_kinds(code for _, code in strip_comments(raw_lines))
+    for number, code in strip_comments(raw_lines):
+        if not code.strip():
+            continue
+        if in_assertion:
+            if ASSERTION_END.search(code) or code.rstrip().endswith(";"):
+                in_assertion = False
+            continue
+        if ASSERTION_START.search(code):
+            in_assertion = not (code.rstrip().endswith(";") or ASSERTION_END.search(code))
+            continue
+        # Offsets found in the code must hold in the original line
+        if not raw_lines[number - 1].startswith(code):
+            continue
+        if "$" in code or '"' in code or "\t" in raw_lines[number - 1] or "rst_n" in code:
+            continue
+        if SKIP_LINE.match(code) and not CONDITION_LINE.match(code):
+            continue
+        regions, is_condition = expression_regions(code)
+        if not regions:
+            continue
+        if elaboration_only(code, regions) or reset_value(code, regions):
+            continue
+        mutations = line_mutations(code, regions, kinds)
+        if not mutations:
+            continue
+        control = is_control(code, regions, is_condition, kinds)
+        found.append((number, "control" if control else "datapath", mutations, code))
+    return found
+
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            if not raw.strip() or raw.startswith("#"):
+                continue
+            fields = raw.rstrip("\n").split("\t")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+DRAW_LINE = re.compile(r"^# draw: seed \d+, \d+ rows over (.*)$")
+
+
+def drawn_units(path):
+    """Units of every earlier draw, also those that got no row."""
+    units = set()
+    if not os.path.exists(path):
+        return units
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            match = DRAW_LINE.match(raw.rstrip("\n"))
+            if match:
+                units.update(match.group(1).split())
+            elif raw.strip() and not raw.startswith("#"):
+                units.add(raw.split("\t")[1] if "\t" in raw else "")
+    units.discard("")
+    return units
+
+
+def unit_test(root, unit, overrides, tests_by_name):
+    if unit in overrides:
+        name = overrides[unit]
+        if name not in tests_by_name:
+            sys.exit(f"test {name} for unit {unit} is not registered")
+        return name
+    list_path = os.path.join(root, "dv", "unit", unit, "tests.list")
+    if os.path.exists(list_path):
+        for test in run_tests.parse_list(root, list_path):
+            if not test.problem:
+                return test.name
+    sys.exit(f"unit {unit} has no tests.list of its own: name its test with --test {unit}=NAME")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw one-line RTL faults for the named units.")
+    parser.add_argument("units", nargs="+", help="units, each the file rtl/zmb_<unit>.sv")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--table", default=TABLE)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--count", type=int, required=True, help="rows to draw over these units")
+    parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
+                        help="test that must catch the faults of a unit")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    table_path = os.path.join(root, args.table)
+    rows = read_table(table_path)
+    again = sorted(set(args.units) & drawn_units(table_path))
+    if again:
+        sys.exit(f"already drawn, the table keeps its rows: {' '.join(again)}")
+    if len(set(args.units)) != len(args.units):
+        sys.exit("a unit is named twice")
+
+    overrides = dict(item.split("=", 1) for item in args.test)
+    tests_by_name = {test.name: test for test in run_tests.load_tests(root, run_tests.DEFAULT_LISTS)}
+
+    # Candidate lines per kind
+    pools = {"control": [], "datapath": []}
+    unit_tests = {}
+    for unit in args.units:
+        path = f"rtl/zmb_{unit}.sv"
+        if not os.path.exists(os.path.join(root, path)):
+            sys.exit(f"no RTL file {path} for unit {unit}")
+        unit_tests[unit] = unit_test(root, unit, overrides, tests_by_name)
+        for number, kind, mutations, code in candidates(root, path):
+            pools[kind].append((unit, path, number, mutations, code))
+
+    # Draw
+    generator = random.Random(args.seed)
+    wanted = {"control": args.count - args.count // 2, "datapath": args.count // 2}
+    picked = []
+    leftover = []
+    for kind in ("control", "datapath"):
+        pool = sorted(pools[kind], key=lambda item: (item[1], item[2]))
+        generator.shuffle(pool)
+        picked.extend((kind, item) for item in pool[:wanted[kind]])
+        leftover.extend((kind, item) for item in pool[wanted[kind]:])
+        if len(pool) < wanted[kind]:
+            print(f"only {len(pool)} {kind} lines for {wanted[kind]} rows")
+
+    # A short pool is made up from the other kind
+    picked.extend(leftover[:max(0, args.count - len(picked))])
+
+    if not picked:
+        sys.exit("no line to mutate in these units")
+
+    # Rows
+    next_number = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    new_rows = []
+    for kind, (unit, path, number, mutations, code) in picked:
+        name, begin, end, replacement = generator.choice(mutations)
+        with open(os.path.join(root, path), encoding="utf-8") as handle:
+            original = handle.readlines()[number - 1]
+        old = original.strip()
+        mutated = original[:begin] + replacement + original[end:]
+        new = mutated.strip()
+        new_rows.append({"id": f"M{next_number:02d}", "unit": unit, "file": path, "line": str(number),
+                         "old": old, "new": new, "test": unit_tests[unit], "kind": kind,
+                         "operator": name})
+        next_number += 1
+
+    new_file = not os.path.exists(table_path)
+    with open(table_path, "a", encoding="utf-8") as handle:
+        if new_file:
+            handle.write("# mutants.tsv: one-line RTL faults and the test that must catch each\n")
+            handle.write("# " + "\t".join(COLUMNS) + "\n")
+        handle.write(f"# draw: seed {args.seed}, {len(new_rows)} rows over {' '.join(args.units)}\n")
+        for row in new_rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+    for row in new_rows:
+        print(f"{row['id']}  {row['kind']:<8} {row['file']}:{row['line']}  {row['operator']}")
+    print(f"{len(new_rows)} rows appended to {args.table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,254 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py: run the mutant table against its tests
+# =============================================================================
+
+import argparse
+import os
+import shutil
+import signal
+import sys
+import tempfile
+from dataclasses import dataclass
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+import run_tests  # noqa: E402
+from draw_mutants import COLUMNS, drawn_units, read_table  # noqa: E402
+
+TABLE = "dv/mutants/mutants.tsv"
+ENABLED = "dv/mutants/enabled.list"
+WAIVERS = "dv/mutants/waivers.list"
+
+KILLED = "KILLED"
+SURVIVED = "SURVIVED"
+TIMEOUT = "TIMEOUT"
+NO_VERDICT = "NO-VERDICT"
+NO_BUILD = "NO-BUILD"
+LINE_GONE = "LINE-GONE"
+NO_TEST = "NO-TEST"
+
+# Not a kill, so these count as survivors
+NOT_KILLED = (SURVIVED, TIMEOUT, NO_VERDICT)
+
+
+@dataclass
+class Result:
+    row: dict
+    status: str
+    seconds: float = 0.0
+    detail: str = ""
+
+
+def read_names(path):
+    """First word of every line, with the rest of the line as its note."""
+    names = {}
+    if not os.path.exists(path):
+        return names
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            words = line.split(None, 1)
+            names[words[0]] = words[1] if len(words) > 1 else ""
+    return names
+
+
+# -----------------------------------------------------------------------------
+# One mutant
+# -----------------------------------------------------------------------------
+def copy_repository(root, target):
+    shutil.copytree(root, target, symlinks=True,
+                    ignore=shutil.ignore_patterns(".git", "build"))
+
+
+def apply_row(copy, row):
+    """Put the fault in. Returns an empty string or why it cannot go in."""
+    path = os.path.join(copy, row["file"])
+    if not os.path.exists(path):
+        return f"{row['file']} is gone"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return f"line {number} no longer reads '{row['old']}'"
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return ""
+
+
+def run_mutant(row, test, root, sim_run, sim_build, log_dir, timeout):
+    result = Result(row, NO_TEST)
+    if test is None:
+        result.detail = f"test {row['test']} is not registered"
+        return result
+
+    work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_")
+    try:
+        copy = os.path.join(work, "repo")
+        copy_repository(root, copy)
+        problem = apply_row(copy, row)
+        if problem:
+            result.status = LINE_GONE
+            result.detail = problem
+            return result
+
+        build_log = os.path.join(log_dir, f"{row['id']}.build.log")
+        code, seconds, timed_out = run_tests.run_command(
+            run_tests.expand_template(sim_build, test), copy, build_log, timeout)
+        result.seconds = seconds
+        if timed_out or code != 0:
+            result.status = NO_BUILD
+            result.detail = f"does not build (log {os.path.relpath(build_log, root)})"
+            return result
+
+        log_path = os.path.join(log_dir, f"{row['id']}.log")
+        header = f"# {row['id']}: {row['file']}:{row['line']}\n# old: {row['old']}\n# new: {row['new']}\n"
+        code, seconds, timed_out = run_tests.run_command(
+            run_tests.expand_template(sim_run, test), copy, log_path, timeout, header)
+        result.seconds += seconds
+        text = run_tests.read_log(log_path)
+        failed_line = run_tests.FAIL_LINE.search(text)
+        if timed_out:
+            result.status = TIMEOUT
+            result.detail = f"wall-clock time-out after {timeout} s"
+        elif failed_line:
+            result.status = KILLED
+            result.detail = failed_line.group(0).strip()
+        elif code == 0 and run_tests.PASS_LINE.search(text):
+            result.status = SURVIVED
+        else:
+            result.status = NO_VERDICT
+            result.detail = f"exit code {code} without a TEST FAILED line"
+        return result
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+# -----------------------------------------------------------------------------
+# Whole table
+# -----------------------------------------------------------------------------
+def stop_on_term(signum, frame):
+    raise KeyboardInterrupt
+
+
+def main():
+    signal.signal(signal.SIGTERM, stop_on_term)
+    parser = argparse.ArgumentParser(description="Run the mutant table rows of the enabled units.")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--table", default=TABLE)
+    parser.add_argument("--enabled", default=ENABLED)
+    parser.add_argument("--waivers", default=WAIVERS)
+    parser.add_argument("--ids", nargs="*", default=[], help="run only these rows")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one run, seconds")
+    parser.add_argument("--log-dir", default="build/mutants")
+    parser.add_argument("--sim", default=os.environ.get("SIM_RUN", ""),
+                        help="simulator command template (default: $SIM_RUN)")
+    parser.add_argument("--build", default=os.environ.get("SIM_BUILD", ""),
+                        help="compile-only command template (default: $SIM_BUILD)")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    enabled = read_names(os.path.join(root, args.enabled))
+    if not enabled:
+        print(f"no unit is enabled in {args.enabled}, so no mutant runs")
+        print("0 killed, 0 survived")
+        return 0
+
+    table_path = os.path.join(root, args.table)
+    if not os.path.exists(table_path):
+        print(f"units are enabled but the mutant table {args.table} is missing")
+        return 1
+    if not args.sim or not args.build:
+        print("no simulator command: set SIM_RUN and SIM_BUILD or pass --sim and --build")
+        return 1
+
+    rows = read_table(table_path)
+    broken = [row for row in rows if len(row) != len(COLUMNS)]
+    if broken:
+        print(f"{len(broken)} rows of {args.table} do not have {len(COLUMNS)} fields")
+        return 1
+    undrawn = sorted(set(enabled) - drawn_units(table_path))
+    if undrawn:
+        print(f"enabled but never drawn: {' '.join(undrawn)}")
+        return 1
+    rows = [row for row in rows if row["unit"] in enabled]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    waived = read_names(os.path.join(root, args.waivers))
+    if len(waived) > 2:
+        print(f"{args.waivers} waives {len(waived)} mutants, and at most two may be waived")
+        return 1
+    unreasoned = [name for name, reason in waived.items() if not reason]
+    if unreasoned:
+        print(f"waivers without a reason: {' '.join(unreasoned)}")
+        return 1
+
+    tests = {test.name: test for test in run_tests.load_tests(root, run_tests.DEFAULT_LISTS)
+             if not test.problem}
+    log_dir = os.path.join(root, args.log_dir)
+    os.makedirs(log_dir, exist_ok=True)
+
+    # The unmutated design must pass each test, or every kill would be void
+    needed = sorted({row["test"] for row in rows if row["test"] in tests})
+    print(f"checking {len(needed)} tests on the unmutated design")
+    clean_failures = {}
+    try:
+        checks = run_tests.run_parallel(
+            args.jobs, lambda name: run_tests.run_test(tests[name], root, args.sim, log_dir, args.timeout),
+            needed)
+        for outcome in checks:
+            if not outcome.passed:
+                clean_failures[outcome.test.name] = outcome.reason
+                print(f"FAIL on the unmutated design: {outcome.test.name}: {outcome.reason}")
+        if clean_failures:
+            print("mutants not run: fix or list the failing tests first")
+            return 1
+
+        print(f"running {len(rows)} mutants on {args.jobs} jobs, time-out {args.timeout} s")
+        results = run_tests.run_parallel(
+            args.jobs, lambda row: run_mutant(row, tests.get(row["test"]), root, args.sim,
+                                              args.build, log_dir, args.timeout),
+            rows)
+    except KeyboardInterrupt:
+        print("interrupted")
+        return 130
+    results.sort(key=lambda result: int(result.row["id"][1:]))
+
+    # Table
+    print("")
+    print(f"{'id':<5} {'unit':<16} {'kind':<9} {'line':<34} {'status':<11} {'s':>6}  test")
+    for result in results:
+        row = result.row
+        status = result.status
+        if status in NOT_KILLED and row["id"] in waived:
+            status += "*"
+        place = f"{row['file']}:{row['line']}"
+        print(f"{row['id']:<5} {row['unit']:<16} {row['kind']:<9} {place:<34} {status:<11} "
+              f"{result.seconds:6.1f}  {row['test']}  {result.detail}")
+
+    killed = [result for result in results if result.status == KILLED]
+    survivors = [result for result in results if result.status in NOT_KILLED]
+    open_survivors = [result for result in survivors if result.row["id"] not in waived]
+    dropped = [result for result in results if result.status in (NO_BUILD, LINE_GONE)]
+    missing = [result for result in results if result.status == NO_TEST]
+
+    print("")
+    for result in survivors:
+        note = f"waived: {waived[result.row['id']]}" if result.row["id"] in waived else "not waived"
+        print(f"survivor {result.row['id']}: {result.row['old']}  ->  {result.row['new']}  ({note})")
+    for result in dropped:
+        print(f"leaves the table {result.row['id']}: {result.status}, {result.detail}")
+    for result in missing:
+        print(f"no test {result.row['id']}: {result.detail}")
+    print(f"{len(dropped)} not built or line gone, {len(survivors) - len(open_survivors)} waived survivors")
+    print(f"{len(killed)} killed, {len(survivors)} survived")
+    return 1 if open_survivors or missing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
