@@ -1,0 +1,155 @@
+..
+   ============================================================================
+   architecture.rst: microarchitecture of the engine and its variants
+   ============================================================================
+
+==========================
+Zarautz-MBIST architecture
+==========================
+
+1 Structure
+===========
+
+Every macro operation is executed by one wrapper. A wrapper holds the
+wrapper instruction register (WIR), the configuration and status registers,
+and a datapath of three stages that run concurrently: the March element
+decoder, the flash operation sequencer and diagnosis. The same wrapper RTL is
+used in both variants. The shared variant puts one wrapper behind an APB4
+register block and routes its test channel to the configured macro. The
+dedicated variant puts one wrapper behind a serial front end on every macro
+and drives them from its own controller. Both variants share the functional
+arbiter, which owns the pin multiplexer of every macro.
+
+The units and their modules are listed below.
+
+======================== ============================================== ==================================================
+Unit                     Modules                                        Role
+======================== ============================================== ==================================================
+Shared definitions       zmb_pkg                                        Element, records, register map, codes
+March element decoder    zmb_march_decoder, zmb_op_queue                Checks the element, walks the range, issues ops
+Address generator        zmb_address_gen                                Binary, Gray and LFSR order, up and down
+Background generator     zmb_background_gen                             ceil(log2 W) + 1 patterns and inverses
+Flash sequencer          zmb_flash_sequencer, zmb_pulse_timer           One macro operation at a time, verify loops
+Diagnosis                zmb_result_diag, zmb_fail_log, zmb_histogram   Compare, fail log, overflow, ERR, histogram
+Wrapper                  zmb_wrapper, zmb_wrapper_serial                WIR, lock, registers, serial front end
+Test access              zmb_apb_regs, zmb_controller, zmb_link_master  APB4 block, or controller with serial links
+Instruction memories     zmb_instr_rom, zmb_ram_1r1w                    ROM March, 64-word instruction RAM (flops)
+Functional arbiter       zmb_func_arbiter                               AHB-Lite reads, preemption, pin mux, watchdog
+Tops                     zmb_shared_top, zmb_dedicated_top              The two shipped builds
+======================== ============================================== ==================================================
+
+2 Wrapper datapath
+==================
+
+2.1 Decoder
+-----------
+
+The decoder checks a new element in two registered steps. The first forms
+the range, the op codes and the spare mask of the range. The second picks the
+end code by priority and compares every program of the element with the
+running content value. The first op therefore reaches the queue four cycles
+after the WIR is loaded. The spare check compares a 64-bit mask of the range
+with the spare map, so it costs the same for every range size.
+
+An accepted element drives the address generator, which holds a binary
+counter and forms the Gray or LFSR offset from it. The LFSR runs forwards
+or, for a down element, with the inverse step from the predecessor of zero,
+so a down walk is the exact reverse of the up walk. The decoder pushes one op
+a cycle into a four-entry queue, which keeps the sequencer supplied at its
+fastest rate of one read every T_ACC cycles. An end entry closes every
+element, refused ones included.
+
+2.2 Sequencer
+-------------
+
+The sequencer takes one op at a time and owns the macro pins while it has
+them. Its states wait for busy low, run a read, check a verify word, apply a
+pulse, and send the end record. Every pin is a flop. The read data is
+registered at the sample edge, and a verify word is judged one cycle later.
+Sweep reads still go out back to back, so when a word fails the read of the
+next word has started already. It is completed and its data dropped. The
+pulse timer counts only cycles with the pulse applied, so a split program
+pulse or a suspended erase keeps its remaining width.
+
+Preemption is handled at three points. A live preempt lowers program,
+raises suspend and holds off a new erase at once, which keeps the functional
+read latency at L_idle + 3. Every other decision uses a registered copy of
+preempt, which keeps the 72-bit checks off the path from the AHB address.
+The yield flop tells the arbiter that no read is in flight and no pulse is
+applied.
+
+2.3 Diagnosis
+-------------
+
+Diagnosis is a two-stage pipeline that never stalls. The first stage
+compares and classifies a record, and the second writes the fail log or the
+overflow counter, ERR, the histogram and the element status. Error is
+therefore set two cycles after the record arrives, three cycles after the
+failing data is valid at the macro pins. The fail log is a 16-entry circular
+buffer of flops, and its overflow increment is formed apart from the late pop
+and clear decisions.
+
+3 Functional arbiter
+====================
+
+The arbiter serves one AHB-Lite read at a time. Its address-phase decode
+drives preempt of the addressed macro combinationally, because the latency
+budget has no cycle to spare. A read starts when preempt and yield were high
+and busy was low in the cycle before, so the arbiter and the sequencer never
+start an access in the same cycle.
+
+The arbiter's address and margin flops copy the test channel's pins while
+the test owns a macro. When the test yields, the pin multiplexer switches to
+these flops without any change on the pins, so the address never moves
+during high-voltage recovery. Program, erase and suspend always come from the
+test channel, so a suspended erase stays parked while the functional read
+runs.
+
+4 Variants
+==========
+
+4.1 Shared variant
+------------------
+
+The APB4 block has no wait states. A read is taken from the wrapper in the
+setup phase and returned in the access phase. Log pop, log clear and
+continue act in the cycle of the write, so a read that follows at once sees
+them. The wrapper's test channel serves the macro in MACRO. When MACRO
+changes, the channel moves only after a cycle in which the new macro had busy
+and preempt low, and a macro it leaves keeps its pins with the strobes low.
+
+4.2 Dedicated variant
+---------------------
+
+The controller fetches from the ROM or the RAM, both with registered reads,
+and turns each instruction into link requests. The link master serves one
+request at a time and shifts every masked link at once, so an element loads
+into all selected wrappers in 38 cycles. The serial front end latches its
+path select for one access, so a control access that meets the end of an
+element stays on the control WDR. Link resets are delayed until the link
+access in flight ends, so no wrapper takes a half-shifted WIR.
+
+5 Changes from the plan
+=======================
+
+The design keeps every requirement and target of the plan. The points below
+differ from the plan's text, and each has a test in the design review table.
+
+* The pin multiplexer is a two-input multiplexer of flops with a flop
+  select, not a flop. The arbiter's address flops copy the test channel
+  while the test owns the macro, so a hand-over never changes a pin while
+  busy is high.
+* Busy is defined cycle by cycle (interface specification, section 2.1),
+  and a reset may end a read access early.
+* A busy watchdog timeout ends the command at once without waiting for busy
+  low. The next access to that macro waits for busy low instead.
+* Reset lowers read, program and erase at once and holds suspend, address,
+  write data and margin until busy is low.
+* The content state is compared and stored with the range at the start of
+  every element, refused ones included.
+* The shared top moves its test channel to a new macro only when that macro
+  is idle.
+* Sweep reads are judged one cycle after their data arrives, for timing.
+* In the dedicated variant the control WDR has its own select line, link
+  resets end the controller's wait on the wrapper, and spare map writes for
+  locked wrappers are refused.

@@ -1,0 +1,861 @@
+..
+   ============================================================================
+   interface.rst: ports, registers and behaviour at the block boundary
+   ============================================================================
+
+=====================================
+Zarautz-MBIST interface specification
+=====================================
+
+1 Overview
+==========
+
+Zarautz-MBIST tests up to four embedded NOR flash macros of 131,072 words of
+72 bits with flash March elements. A command is one March element. The engine
+walks the element over a sector-aligned range, issues reads, programs and
+erases to the macro, compares the read data, and logs failing words. A
+functional AHB-Lite read port shares every macro with the test and preempts
+it. The block is delivered in two variants built on the same wrapper: the
+shared variant is driven by a CPU over APB4, and the dedicated variant
+(section 11) has its own controller.
+
+One clock (``i_clk``, 64 MHz nominal) runs the whole block. There is one
+synchronous, active-low reset (``i_rst_n``). In this document cycle *n* is the
+interval after rising edge *n*, and a signal sampled at edge *e* has its value
+of cycle *e-1*.
+
+1.1 Parameters
+--------------
+
+The tops take the parameters below. The shipped builds use the defaults.
+Tests use small macros, for example 4 sectors of 8 rows of 4 words.
+
+============== ======= ======================================================
+Parameter      Default Meaning
+============== ======= ======================================================
+N_MACROS       4       Number of flash macros (1 to 4)
+SECTOR_BITS    6       Sector address bits (64 sectors)
+ROW_BITS       7       Row (word line) address bits per sector
+COL_BITS       4       Column address bits per row
+T_ACC          2       Macro read access time in cycles
+WATCHDOG_LIMIT 1024    Busy watchdog limit in cycles
+============== ======= ======================================================
+
+A word address is {sector, row, column} in the low
+SECTOR_BITS + ROW_BITS + COL_BITS bits of the 17-bit address. Unused high bits
+are zero. The offset of a word inside its sector has n = ROW_BITS + COL_BITS
+bits, and n must be 2 to 11. A cell shares its word line with the other words
+of its row, and its bit line with the same bit of the same column in the
+other rows of its sector.
+
+2 Flash macro port
+==================
+
+Each macro port carries the signals below, all synchronous to ``i_clk``. The
+shared top presents them as packed arrays indexed by macro
+(``o_flash_addr[m]`` and so on).
+
+===================== === ======================================================
+Signal                Dir Meaning
+===================== === ======================================================
+o_flash_addr[16:0]    out Word address
+o_flash_wdata[71:0]   out Program data, a 0 bit is programmed
+o_flash_read          out Read strobe
+o_flash_margin[1:0]   out Read reference (table below)
+o_flash_prog          out Program pulse, applied while high
+o_flash_erase         out Erase pulse on the sector of o_flash_addr
+o_flash_erase_mass    out With o_flash_erase, the pulse erases the whole macro
+o_flash_suspend       out Erase suspend while o_flash_erase is high
+i_flash_rdata[71:0]   in  Read data
+i_flash_busy          in  Macro busy (pulse or high-voltage recovery)
+===================== === ======================================================
+
+The margin codes select these read references.
+
+==== ================ ========================================================
+Code Reference        A bit reads
+==== ================ ========================================================
+0    Normal           1 when erased, 0 when programmed
+1    Program verify   0 only when the cell is fully programmed
+2    Erase verify     1 only when the cell is fully erased
+3    Over-erase check 0 when the cell is over-erased, 1 otherwise
+==== ================ ========================================================
+
+An over-erase read of a healthy word is all ones, and the word read in this
+mode is directly the soft-program data for its over-erased bits.
+
+2.1 Timing
+----------
+
+A read drives ``o_flash_read`` high in cycle *n* with a stable address and
+margin. An access starts in every cycle where read is high and either read
+was low in the cycle before or T_ACC cycles have passed since the last start.
+The access covers cycles *n* to *n* + T_ACC - 1. Read data is valid in its
+last cycle and is sampled at edge *n* + T_ACC. Holding read high therefore
+gives back-to-back accesses, one every T_ACC cycles. Read is held for the
+whole access. Lowering it earlier, which the block does only at reset, ends
+the access without data and is not a protocol error.
+
+A program pulse is applied in every cycle that ``o_flash_prog`` is high, and
+programs the cells whose ``o_flash_wdata`` bit is 0. An erase pulse is applied
+in every cycle that ``o_flash_erase`` is high and ``o_flash_suspend`` is low.
+Program and soft-program widths are counted in cycles. The erase width is
+counted in prescaler ticks, so an erase pulse lasts
+ERASE_WIDTH x (ERASE_PRESCALE + 1) cycles of applied pulse.
+
+A pulse is applied in a cycle when program is high, or erase is high and
+suspend is low. ``i_flash_busy`` is high in every cycle in which a pulse is
+applied, and in the T_HV cycles that follow the last such cycle (T_HV is 2 in
+the model). Lowering erase while it is suspended also gives T_HV cycles of
+busy. So when program falls at edge *m*, busy is high in cycles *m* to
+*m* + T_HV - 1, and the engine can start the next access at edge
+*m* + T_HV + 1. Busy is low during reads.
+
+2.2 Protocol
+------------
+
+Lowering program or erase, and raising suspend while erase is high, are legal
+at any time. Starting a read, raising program or erase, or lowering suspend
+is a protocol error when busy was high in the cycle before. Changing the
+address, write data or margin is a protocol error when busy was high in the
+cycle before, and during an access.
+
+An erase with erase and suspend high and busy low is parked. It is not an
+outstanding operation, reads are allowed and the address may change. The
+erase resumes when the address is back on the erased sector and suspend is
+lowered. A program pulse that is lowered early and raised again with the same
+address and data continues the same pulse. The macro adds up the time each
+cell spends under a pulse in units of the configured width.
+
+At most one macro operation is outstanding per macro. A read is never
+started during a pulse or recovery, and two pulses never overlap.
+
+Every output of the block on the macro port comes from a flop, or from a
+two-input multiplexer of flops with a flop select (the functional pin mux of
+section 8.3).
+
+3 March elements
+================
+
+3.1 Element layout
+------------------
+
+A command is one March element of 32 bits. It is written into the wrapper
+instruction register (WIR). The fields are listed below.
+
+====== ============ =========================================================
+Bits   Field        Meaning
+====== ============ =========================================================
+0      down         0 walks up, 1 walks down
+2:1    op_count_m1  Number of ops minus one (1 to 4 ops)
+5:3    op0          First op: 0 read-0, 1 read-1, 2 program, 3 erase,
+                    4 to 7 reserved
+8:6    op1          Second op, same codes
+11:9   op2          Third op
+14:12  op3          Fourth op
+18:15  background   Background pattern index, 0 to 7
+19     invert       Use the inverse of the pattern
+21:20  count_mode   0 binary, 1 Gray, 2 LFSR, 3 reserved
+22     column_fast  0 row-fast, 1 column-fast
+23     mass_erase   The erase op erases the whole macro
+31:24  elem_id      Copied into fail records
+====== ============ =========================================================
+
+The data word D is the selected background pattern, inverted when invert is
+set. A program writes D. A read-0 expects D. A read-1 expects the erased word
+(all ones). An erase leaves all ones. At each address of the walk the ops
+op0 up to op[op_count_m1] are applied in order. Unused op fields are not
+checked.
+
+3.2 Background patterns
+-----------------------
+
+For a word of W bits there are ceil(log2 W) + 1 patterns. Pattern 0 is all
+zeros. Pattern k (1 to ceil(log2 W)) has bit i equal to bit k-1 of the number
+i. For W = 72 there are 8 patterns, and every pair of bit positions differs in
+at least one pattern. Pattern 7 has ones only in bits 64 to 71.
+
+3.3 Address walk
+----------------
+
+An element walks the sectors of its range in ascending order when up, and
+in descending order when down. Inside each sector it visits the 2^n offsets
+k(0), k(1), ... k(2^n - 1) of the counting mode when up, and exactly the
+reverse sequence when down.
+
+=========== ===============================================================
+Mode        Offset sequence
+=========== ===============================================================
+Binary      k(i) = i
+Gray        k(i) = i XOR (i >> 1)
+LFSR        k(0) = 0 and k(i+1) = f(k(i)) with the step f below
+=========== ===============================================================
+
+The LFSR step on the n-bit state s is computed as follows. The feedback fb is
+the XOR of s[t-1] over the taps t of n, fb' = fb XOR (s[n-2:0] == 0), and
+f(s) = {s[n-2:0], fb'}. The sequence includes the all-zero offset and has a
+period of 2^n. The taps are given in the table below.
+
+== ========= == ========= == ===========
+n  Taps      n  Taps      n  Taps
+== ========= == ========= == ===========
+2  2, 1      5  5, 3      8  8, 6, 5, 4
+3  3, 2      6  6, 5      9  9, 5
+4  4, 3      7  7, 6      10 10, 7
+\            \            11 11, 9
+== ========= == ========= == ===========
+
+In row-fast order the row is k[ROW_BITS-1:0] and the column is
+k[ROW_BITS +: COL_BITS]. In column-fast order the column is k[COL_BITS-1:0]
+and the row is k[COL_BITS +: ROW_BITS]. The address is {sector, row, column}.
+
+An erase element visits only the base address {sector, 0, 0} of each sector
+of the range, in sector order. A mass erase element is a single erase at
+address 0 with erase_mass set. Its range is still checked (section 3.4).
+
+3.4 Refusals
+------------
+
+The element is checked before any op is issued. It is refused, with no macro
+access, when one of the conditions below holds. The first condition in the
+table that holds gives the end code.
+
+=== ==================== ===================================================
+#   End code             Condition
+=== ==================== ===================================================
+1   RESERVED_OP          A used op code is 4 to 7, or count_mode is 3
+2   ERASE_MIXED          An erase op in an element with more than one op
+3   BACKGROUND_RANGE     background is above ceil(log2 72) = 7
+4   BAD_MACRO            MACRO is not below N_MACROS
+5   BAD_RANGE            SIZE is 0, START_ADDR is not on a sector boundary,
+                         START_ADDR has bits set above the macro's address
+                         width, or the first sector plus SIZE exceeds the
+                         sector count
+6   NOT_SPARE            The element programs or erases and a sector of the
+                         range is not spare, or it is a mass erase and a
+                         sector of the macro is not spare
+7   ZERO_TO_ONE          A program op whose D is illegal on the content it
+                         meets (section 3.5)
+=== ==================== ===================================================
+
+A refused element still ends normally. The lock is released, finish and
+error rise, and STATUS holds the end code.
+
+3.5 Content state
+-----------------
+
+The engine keeps one content state for the range of the last element: unknown,
+erased, or a data word C. Reset, an element that ends aborted or timed out,
+and a command whose macro, start address or size differ from the stored ones
+make it unknown. The range is compared and stored when an element starts,
+refused elements included. The ops of an element are checked in order against a running
+value. An erase makes it erased. A program of D is legal on erased content,
+or on C when D has no 1 where C has a 0, and the running value becomes D. A
+program on unknown content is refused, because it could need a 0-to-1
+transition. Reads leave the value unchanged. When the element ends with code
+OK, whatever fails it logged, the stored state takes the running value. A
+refused element leaves the content unchanged apart from the range rule above.
+
+4 Operations
+============
+
+4.1 Read
+--------
+
+A read op reads one word with the normal reference and passes the word to
+diagnosis, which compares it with the expected word. Reads of an element,
+and the reads of verify sweeps, are issued back to back, one every T_ACC
+cycles.
+
+4.2 Program
+-----------
+
+A program op applies a pulse of PROG_WIDTH cycles with write data D, waits
+for busy low, and reads the word with the program-verify reference. The bits
+that D programs and that still read 1 are the unverified bits U. When U is
+empty the op passes. Otherwise, when the pulse count has reached the program
+maximum, the op fails. Otherwise a new pulse is applied with write data ~U,
+which programs only the unverified bits. Bits that D leaves at 1 are not
+verified; the March reads check them. The op always produces one program
+record with the pulse count.
+
+4.3 Erase
+---------
+
+An erase op applies a pulse of the erase width to the sector (or to the
+macro for a mass erase), waits for busy low, and sweeps every word of the
+sector (of the macro for a mass erase) in binary address order with the
+erase-verify reference. A word that is not all ones causes another pulse
+when the erase pulse count is below its maximum, and the sweep resumes at
+that word. Otherwise the op ends with an ERASE fail for that word, and no
+over-erase sweep is made. Sweep reads go out back to back, and a word is
+judged one cycle after its data arrives. So when a word fails, the read of
+the next word has already started. That read is completed and its data is
+discarded.
+
+After a clean erase-verify sweep, the same words are swept with the
+over-erase reference. A word that is not all ones is logged as
+OVER_ERASE_REPAIRED and soft-programmed on its over-erased bits for
+SOFT_WIDTH cycles, then read again with the over-erase reference. The write
+data of each soft-program pulse is the latest over-erase read of the word. This repeats until the word reads all ones or the soft-program
+count reaches its maximum, which gives an OVER_ERASE fail. The sweep then
+continues with the next word.
+
+4.4 Access rules
+----------------
+
+Every access and pulse waits for busy low, the first op of a command
+included. The busy watchdog ends a wait longer than WATCHDOG_LIMIT cycles:
+the op fails with TIMEOUT, the strobes are lowered, the remaining ops are
+dropped, and the command ends at once with end code TIMEOUT, without waiting
+for busy. The next command's first access waits for busy low again.
+
+Abort (CONTROL) ends the command. A pulse in progress is lowered, a
+suspended erase keeps suspend high until busy is low, a test read in flight
+completes, and the command ends with end code ABORTED once busy is low.
+An op cut short by the abort gives no record, so a program whose verify
+read meets the abort is not counted in the histogram. When
+the functional port holds the macro during a suspended erase, the abort takes
+effect when the functional port releases it.
+
+5 Results and diagnosis
+=======================
+
+5.1 Fail records
+----------------
+
+Each fail produces one record with the fields below.
+
+============= =====================================================
+Field         Meaning
+============= =====================================================
+macro         Macro index
+addr          Word address
+elem_id       Element id
+op index      Position of the op in the element (0 to 3)
+fail type     Table below
+pulses        Pulse count of the op, where it applies
+read data     Word read (72 bits)
+expected      Expected word (72 bits)
+============= =====================================================
+
+The fail types are listed below. Every type except OVER_ERASE_REPAIRED
+raises error, and in halt mode halts the element.
+
+==== ==================== ========================================================
+Code Fail type            Cause
+==== ==================== ========================================================
+0    READ                 Read word differs from the expected word
+1    PROGRAM              Program maximum reached with unverified bits
+2    ERASE                Erase maximum reached with a word not erased
+3    OVER_ERASE           Soft-program maximum reached with over-erased bits
+4    OVER_ERASE_REPAIRED  Over-erased word found and repaired (information)
+5    TIMEOUT              Busy watchdog expired
+==== ==================== ========================================================
+
+5.2 Fail log, overflow and ERR
+------------------------------
+
+A fail is written to the 16-deep fail log. When the log is full the fail is
+counted in the 24-bit overflow counter instead. A fail that finds the
+counter at its maximum leaves it there and sets the sticky saturated flag, so
+the flag means that at least one fail was not counted. Every fail is logged
+or counted exactly once, so log pushes plus overflow increments equal fails
+while the flag is clear. The LOG registers read 0 while the log is empty.
+ERR_ADDR and ERR_DATA hold the most recent fail, logged or counted. Error
+rises at most 8 cycles after the failing data is valid at the macro pins,
+with ERR_ADDR and ERR_DATA already updated.
+
+5.3 Histogram
+-------------
+
+The histogram has 16 bins of saturating 24-bit counters. A program op that
+passes after k pulses increments bin k. A program op that fails increments
+bin 0.
+
+5.4 Halt and continue
+---------------------
+
+In continue mode an element runs at full rate whatever it logs. In halt mode
+the engine starts an op only once the verdict of the op before it is known,
+so the element stops exactly after the failing op, the last op included, and
+before finish. The wrapper then reports halted with the WIR locked.
+Continue resumes at the next op. A verdict takes effect at an op boundary, so
+an erase op runs to its end.
+
+6 Wrapper registers
+===================
+
+The wrapper holds the WIR, its lock and the registers below. The shared
+variant maps them at APB word index 0x00 to 0x2F (section 7). Registers are
+32 bits wide, and unused bits read 0.
+
+6.1 Configuration
+-----------------
+
+The configuration registers are listed below. A write while the WIR is
+locked is refused: nothing changes and the sticky refused flag is set. A
+width of 0 acts as 1, and a maximum pulse count of 0 acts as 1.
+
+====== ============== ============================================ ==========
+Index  Name           Fields                                       Reset
+====== ============== ============================================ ==========
+0x00   START_ADDR     [16:0] start word address                    0
+0x01   SIZE           [6:0] range size in sectors                  1
+0x02   MACRO          [1:0] macro index                            0
+0x03   MODE           [0] halt mode                                0
+0x04   PROG_WIDTH     [15:0] program pulse, cycles                 512
+0x05   SOFT_WIDTH     [15:0] soft-program pulse, cycles            128
+0x06   ERASE_WIDTH    [15:0] erase pulse, prescaler ticks          256
+0x07   ERASE_PRESCALE [15:0] cycles per tick minus one             255
+0x08   MAX_PULSES     [3:0] program, [7:4] erase, [11:8] soft      8, 8, 4
+====== ============== ============================================ ==========
+
+6.2 Control and status
+----------------------
+
+The other wrapper registers are listed below.
+
+=========== ============== ====== ===========================================
+Index       Name           Access Content
+=========== ============== ====== ===========================================
+0x0C        ELEMENT        R      The WIR (last element loaded)
+0x10        CONTROL        W      [0] continue, [1] abort, [2] log pop,
+                                  [3] log clear, [4] histogram clear,
+                                  [5] clear refused. Reads 0.
+0x11        STATUS         R      [0] finish, [1] error, [2] halted,
+                                  [3] busy, [4] refused, [5] aborted,
+                                  [6] timeout, [7] overflow saturated,
+                                  [11:8] end code, [16:12] log count
+0x12        ERR_ADDR       R      [16:0] address, [18:17] macro,
+                                  [20:19] op index, [23:21] fail type,
+                                  [27:24] pulses, [31] valid
+0x13        ERR_DATA0      R      Read data [31:0]
+0x14        ERR_DATA1      R      Read data [63:32]
+0x15        ERR_DATA2      R      [7:0] read data [71:64], [15:8] element id
+0x16        OVERFLOW       R      [23:0] overflow count, [31] saturated
+0x18        LOG_ADDR       R      Log head in the ERR_ADDR layout,
+                                  [31] log not empty
+0x19-0x1B   LOG_DATA0-2    R      Log head read data, ERR_DATA layout
+0x1C-0x1E   LOG_EXP0-2     R      Log head expected word, [31:0], [63:32],
+                                  and [7:0] for bits 71:64
+0x20-0x2F   HIST0-15       R      [23:0] histogram bin
+=========== ============== ====== ===========================================
+
+The CONTROL bits are one-cycle actions and are never refused. Continue and
+abort are ignored unless the WIR is locked. Log pop, log clear, histogram
+clear and continue act in the cycle of the write, so a read that follows at
+once sees their effect. Abort acts one cycle later. A HIST read returns the
+bin after the increment or clear of the cycle in which it is taken. Log clear also clears the
+overflow counter, the saturated flag and the ERR valid bit.
+
+The end codes in STATUS are OK (0), RESERVED_OP (1), ERASE_MIXED (2),
+BACKGROUND_RANGE (3), BAD_MACRO (4), BAD_RANGE (5), NOT_SPARE (6),
+ZERO_TO_ONE (7), ABORTED (8) and TIMEOUT (9).
+
+6.3 Command sequence
+--------------------
+
+Loading an element into the WIR locks it, clears finish, error, halted,
+aborted, timeout and the end code, and starts the element. A load while the
+WIR is locked is ignored and sets the sticky refused flag. The element ends
+when diagnosis has processed its last result. Then the lock is released,
+finish is set and the end code is stored. Error is set when the element
+logged or counted an error-raising fail, was refused, or timed out. Aborted
+is set for ABORTED and timeout for TIMEOUT. Halted is set in halt mode when
+an error-raising fail is processed, and is cleared by continue or at the end
+of the element.
+
+Busy in STATUS is the lock. Finish, error, aborted and timeout stay set until
+the next element is loaded.
+
+6.4 ERR snapshot
+----------------
+
+A read of ERR_ADDR returns the live value and, in the same cycle, copies the
+live ERR_DATA0 to ERR_DATA2 into a snapshot. Reads of ERR_DATA0 to ERR_DATA2
+return the snapshot, so a read of ERR_ADDR followed by the three data words
+gives one consistent fail even while fails keep arriving. The snapshot is 0
+until the first read of ERR_ADDR. Log clear drops the ERR valid bit and keeps
+the other ERR fields.
+
+7 APB4 register block (shared variant)
+======================================
+
+7.1 Ports
+---------
+
+The APB4 slave is 32 bits wide and has no wait states, so PREADY is always
+high. Its ports are listed below.
+
+============== === =================================
+Signal         Dir Meaning
+============== === =================================
+i_psel         in  Select
+i_penable      in  Access phase
+i_pwrite       in  Write
+i_paddr[11:0]  in  Byte address, word index in [8:2]
+i_pwdata[31:0] in  Write data
+i_pstrb[3:0]   in  Write strobes
+i_pprot[2:0]   in  Protection (ignored)
+o_prdata[31:0] out Read data
+o_pready       out Always high
+o_pslverr      out Transfer error
+o_irq          out Interrupt, level
+============== === =================================
+
+7.2 Register map
+----------------
+
+Word indices 0x00 to 0x2F reach the wrapper registers of section 6. The
+registers of the APB block itself are listed below.
+
+=========== ============== ====== ===========================================
+Index       Name           Access Content
+=========== ============== ====== ===========================================
+0x30        ELEMENT_STAGE  R/W    Element for the next command
+0x31        COMMAND        W      [0] NEW_COMMAND loads ELEMENT_STAGE into
+                                  the WIR. Reads 0.
+0x32        IRQ_ENABLE     R/W    [0] finish, [1] error, [2] halted
+0x33        INFO           R      [2:0] N_MACROS, [11:8] SECTOR_BITS,
+                                  [15:12] ROW_BITS, [19:16] COL_BITS,
+                                  [31:24] version (1)
+0x38+2m     SPARE_LO[m]    R/W    Spare map of macro m, sectors 31 to 0
+0x39+2m     SPARE_HI[m]    R/W    Spare map of macro m, sectors 63 to 32
+=========== ============== ====== ===========================================
+
+``o_irq`` is a flop holding the OR of the enabled STATUS bits finish, error
+and halted. The spare maps reset to 0 (no sector spare).
+
+7.3 Transfers and errors
+------------------------
+
+A read is taken from the register in the setup phase and returned in the
+access phase. A write takes effect in the access phase. PSLVERR is raised,
+and the write has no effect, in the cases below.
+
+* A configuration write while the WIR is locked (sets refused).
+* NEW_COMMAND while the WIR is locked (sets refused).
+* A spare map write for the macro the locked WIR is working on.
+* A write with PSTRB other than 4'hF.
+* A write to a read-only or unmapped address, or with PADDR[11:9] not zero.
+* Any access whose access phase meets reset (``i_rst_n`` low).
+
+Reads of unmapped addresses return 0 without error.
+
+7.4 Macro selection
+-------------------
+
+The shared variant has one wrapper, and its test channel serves the macro in
+MACRO. When MACRO changes, the channel moves to the new macro only after a
+cycle in which that macro had busy low and no functional read pending. A
+macro that the channel leaves keeps its address, write data, margin and
+suspend, with read, program and erase low, so its pins never change while it
+is busy or being read. Until the move is complete the engine sees the new
+macro as busy, so a command loaded at once waits for it, under the busy
+watchdog.
+
+8 Functional read port
+======================
+
+8.1 Ports and addressing
+------------------------
+
+The AHB-Lite slave port has a 64-bit read data bus and an 8-bit side output
+for the check bits. Its ports are listed below.
+
+=================== === ==================================
+Signal              Dir Meaning
+=================== === ==================================
+i_hsel              in  Select
+i_haddr[31:0]       in  Address
+i_htrans[1:0]       in  Transfer type
+i_hwrite            in  Write
+i_hsize[2:0]        in  Size (ignored)
+i_hburst[2:0]       in  Burst (ignored)
+i_hprot[3:0]        in  Protection (ignored)
+i_hwdata[63:0]      in  Write data (ignored)
+i_hready            in  Bus ready
+o_hreadyout         out Slave ready
+o_hresp             out Error response
+o_hrdata[63:0]      out Read data, bits 63:0 of the word
+o_hrdata_check[7:0] out Check bits, bits 71:64 of the word
+=================== === ==================================
+
+HADDR[2:0] is the byte lane and is ignored, because the whole word is
+returned. HADDR[19:3] is the word address, HADDR[21:20] the macro index, and
+HADDR[31:22] is ignored. A transfer is accepted when HSEL and HREADY are high
+and HTRANS is NONSEQ or SEQ.
+
+8.2 Responses
+-------------
+
+A read of an idle macro is issued at the edge after its address phase when
+busy is low, and completes with OKAY after T_ACC + 1 data-phase cycles. This
+is the idle read latency L_idle (3 cycles at T_ACC = 2).
+
+The two-cycle ERROR response is given for the transfers below.
+
+* A write.
+* A macro index at or above N_MACROS.
+* A word address with bits set above the macro's address width.
+* A read of a spare sector of a macro whose WIR is locked, running or
+  halted, because functional reads would add read stress to test data.
+* A read that cannot start within WATCHDOG_LIMIT cycles of its address
+  phase, waiting for the test to yield or for busy low.
+* A transfer whose address phase or data phase meets reset. HREADYOUT and
+  HRESP follow ``i_rst_n`` in the same cycle, so a data phase that meets
+  reset, its last cycle included, becomes the first cycle of the ERROR
+  response.
+
+Reads of the other sectors of a macro under test are served, during an erase
+suspend included.
+
+8.3 Preemption
+--------------
+
+A read to a macro whose test is running preempts the test. A test read in
+flight completes, a program or soft-program pulse is lowered, and an erase
+pulse is suspended. The functional read is issued once busy is low, and the
+port keeps the macro while accepted transfers keep targeting it. When it
+releases the macro the test resumes the same op: the pulse is raised again
+for its remaining width, or the suspend is lowered, so the time under pulse
+always equals the programmed width. A preempt that meets the last cycle of a
+pulse lets the pulse end normally. No test op is dropped or repeated, so for
+the same macro responses the test ops and all results are the same with and
+without functional traffic.
+
+A functional read to a macro under test completes within L_idle + 4 cycles.
+The worst case is a preempt seen in the address phase, the pulse lowered at
+the next edge, T_HV = 2 cycles of recovery, and the read issued at the
+following edge, which gives L_idle + 3. In general the added latency is
+max(T_ACC, T_HV + 1) cycles, so the target holds for T_ACC up to 4 and T_HV
+up to 3.
+
+The port takes the address, read and margin pins of the macro at the edge
+where it starts its read, which needs busy low, and returns them at the edge
+where it releases the macro. The other pins keep the test's values, so a
+suspended erase stays parked and the test's address is back on the pins
+before the test resumes.
+
+9 Reset
+=======
+
+``i_rst_n`` resets all control state. While it is low, read, program, erase
+and mass erase go low at the first edge. Suspend, address, write data and
+margin are held until busy is low and are then cleared, so a pulse ends
+within the macro protocol. The macro model records an aborted erase or
+program and the engine never resumes it. After reset no operation and no
+functional read is issued until busy is low.
+
+No port accepts a transfer while the logic behind it is in reset. An AHB
+transfer whose address or data phase meets the reset ends with the ERROR
+response, never OKAY. An APB access during reset completes with PSLVERR.
+
+10 Meeting rules
+================
+
+Where two requests meet on one resource in the same cycle, the outcome is
+defined in the table below.
+
+=============================================== ==============================================
+Requests in one cycle                           Outcome
+=============================================== ==============================================
+WIR load while locked                           Ignored, refused flag set, PSLVERR
+Configuration write while locked                Ignored, refused flag set, PSLVERR
+Fail log push and pop                           Both happen. When full, the pop frees the slot
+                                                and the push is logged, not counted. When
+                                                empty, the pop does nothing.
+Fail log clear and push                         Clear first, the push is kept
+Fail log clear, pop and push                    Clear first, the pop finds the log empty,
+                                                the push is kept
+Fail and continue (or a new element)            The fail wins, so halted and error are set
+Histogram clear and increment                   Clear first, the increment is kept
+ERR_ADDR read while a fail updates ERR          The read and the snapshot take the values
+                                                before the update
+Functional read to a macro in the cycle its     The pulse ends normally, the read is issued
+pulse ends                                      once busy is low
+Abort while the functional port holds a         Takes effect when the port releases the macro
+suspended erase
+Continue or abort while the WIR is unlocked     Ignored
+Spare map write for the macro under test        Refused with PSLVERR
+Refusal and clear refused                       The refusal wins, the flag stays set
+Transfer meeting reset                          AHB ERROR, APB PSLVERR
+=============================================== ==============================================
+
+11 Dedicated variant
+====================
+
+The dedicated variant has its own controller. It fetches instructions from a
+ROM that holds the ROM March, or from a 64-word instruction RAM loaded over
+the system port, and reaches one wrapper per macro over a serial link. An
+element is shifted to every selected wrapper at once, so the macros are
+tested in parallel. Wrapper k tests macro k, and its fail records carry
+macro index k. The functional read port, the macro ports and their rules are
+those of the shared variant (sections 2, 8 and 9).
+
+11.1 Top ports
+--------------
+
+The dedicated top has the clock, the reset, the AHB-Lite port of section 8
+and the macro ports of section 2, with the same parameters as the shared top.
+Its other ports are listed below.
+
+==================== === ===================================================
+Signal               Dir Meaning
+==================== === ===================================================
+i_sys_valid          in  Command valid
+o_sys_ready          out Command accepted when high with valid, low in reset
+i_sys_cmd[3:0]       in  Command (section 11.4)
+i_sys_wrapper[1:0]   in  Wrapper index
+i_sys_addr[7:0]      in  Address field of the command
+i_sys_wdata[31:0]    in  Write data
+o_sys_rsp_valid      out One cycle a response, one response a command
+o_sys_rsp_error      out The command was refused
+o_sys_rdata[31:0]    out Read data of the response
+o_done               out Program ended
+o_fail               out Program ended with a fail (sticky until START)
+o_halted             out Controller halted on a halted wrapper
+==================== === ===================================================
+
+11.2 Serial link
+----------------
+
+Each wrapper has its own serial link on ``i_clk``. Data is shifted LSB first,
+one bit per shift enable. The signals are listed below from the controller's
+side.
+
+==================== === ===================================================
+Signal               Dir Meaning
+==================== === ===================================================
+wsi                  out Serial data into the wrapper
+wso                  in  Serial data out of the wrapper
+select_wir           out Shift and update act on the WIR shift register
+select_control       out Capture, shift and update act on the control WDR
+capture              out Load the selected shift register
+shift                out Shift the selected register by one bit
+update               out Apply the selected register
+link_rst_n           out Link reset, synchronous, active low
+finish, error,       in  Status lines of the wrapper, from flops
+halted
+==================== === ===================================================
+
+At most one of capture, shift and update is high in a cycle. The selects
+lead the first enable of an access by one cycle and stay stable until its
+update, or until the selects name another path in a cycle without enables.
+The control select wins when both selects are high. The wrapper holds three
+shift registers.
+
+* The WIR shift register (36 bits) holds an opcode in bits 35:32 and a
+  payload. Opcode 1 (ELEMENT) loads the payload into the WIR as an element
+  and locks it. Opcode 2 (SELECT) sets the wrapper register used by later
+  data accesses to payload bits 5:0. An update while the WIR is locked is
+  ignored and sets the sticky refused flag. A capture loads the current WIR
+  with opcode 0.
+* The data WDR (32 bits) reaches the wrapper register chosen by SELECT. A
+  capture reads it, side effects included, and an update writes it under the
+  refusal rules of section 6.
+* The control WDR (32 bits) works locked or unlocked. An update applies bits
+  5:0 as CONTROL actions and stores bits 13:8 as a read address, and a
+  capture loads the register at the stored read address (STATUS after
+  reset). So a halted wrapper can be read (STATUS, ERR_ADDR and then
+  ERR_DATA0 to ERR_DATA2, the log head) and sent continue or abort.
+
+The control WDR has its own select, independent of the lock, so an access
+to it that meets the end of an element never reaches a configuration
+register. A link reset acts on one wrapper as ``i_rst_n`` acts on the block.
+Its serial path, WIR, lock, status, configuration and fail log return to
+their reset values, its command ends, and its macro pins follow section 9.
+The controller, the functional port and the other wrappers are not
+affected.
+
+11.3 Instructions
+-----------------
+
+Instructions are 32 bits wide, with the opcode in bits 31:28. The ROM
+program and the RAM program use the instruction set below.
+
+====== =========== ============================ ================================================
+Opcode Name        Fields                       Action
+====== =========== ============================ ================================================
+0      END                                      The program ends
+1      SELECT      [3:0] mask                   Selects the wrappers in the mask that are
+                                                present and not incomplete
+2      WRITE_REG   [27:22] register, [21:0]     Writes the value to the register of every
+                   value                        selected wrapper
+3      ELEMENT     next word is the element     Loads the element into every selected wrapper
+                                                and waits until each has finished or halted
+4      LOAD_COUNT  [15:0] count                 Loads the loop counter
+5      LOOP        [5:0] target                 When the counter is not 0, decrements it and
+                                                jumps to the target
+6      JUMP        [5:0] target                 Jumps to the target
+7      BRANCH_FAIL [5:0] target                 Jumps when a wrapper's error line was high at
+                                                the end of the last ELEMENT
+others                                          Illegal: the program ends with fail
+====== =========== ============================ ================================================
+
+A wrapper that ends an element with error sets the sticky fail flag. A
+refused element ends with finish and error like any other end, so the wait
+always ends. When a selected wrapper halts, the controller halts. The system
+port then reads that wrapper over the link, sends it continue or abort, and
+resumes the wait with RESUME. No instruction writes a spare map.
+
+11.4 System port
+----------------
+
+A command is accepted when valid and ready are high, and gets exactly one
+response. Ready is low while ``i_rst_n`` is low. The commands are listed
+below. Wrapper accesses are allowed only while the controller is idle, done
+or halted.
+
+=== =============== ====================================================== ==========================================
+Cmd Name            Action                                                 Refused (error response) when
+=== =============== ====================================================== ==========================================
+0   STATUS          Returns the status word below                          Never
+1   LOAD_RAM        Writes wdata to RAM word addr[5:0]                     The controller is running or halted
+2   WRITE_SPARE     Writes the spare map of the wrapper, addr[0] selects   The wrapper is locked, halted included,
+                    sectors 31:0 (0) or 63:32 (1)                          or is not present
+3   READ_SPARE      Returns a spare map word                               Never
+4   START           Starts the ROM (addr[0] = 0) or RAM (1) program at     The controller is running
+                    word 0, clears done, fail and incomplete
+5   RESUME          Leaves the halted state and resumes the wait           The controller is not halted
+6   WRAPPER_READ    Reads wrapper register addr[5:0]; a locked wrapper is  The controller is running, or the
+                    read through the control WDR                           wrapper is not present
+7   WRAPPER_WRITE   Writes wrapper register addr[5:0]                      As WRAPPER_READ
+8   WRAPPER_CONTROL Sends wdata[5:0] as CONTROL actions (read address 0)   As WRAPPER_READ
+9   LINK_RESET      Resets the wrapper's link for 3 cycles                 Never
+=== =============== ====================================================== ==========================================
+
+The status word has the fields below.
+
+======= ==========================================================
+Bits    Field
+======= ==========================================================
+0       Busy (program running)
+1       Done
+2       Fail (sticky)
+3       Halted
+7:4     Halted lines of the wrappers
+11:8    Incomplete wrappers (link reset during the program)
+15:12   Error lines of the wrappers
+======= ==========================================================
+
+A LINK_RESET removes the wrapper from the selected set, ends the
+controller's wait on it, and sets its incomplete bit and the fail flag. Only
+START selects it again. A link reset that meets a link access waits until
+that access ends, at most 38 cycles, so a wrapper never takes a half-shifted
+WIR. START from the halted state is accepted and leaves the halted wrapper
+locked until it is sent continue or abort, so a later element to it is
+refused. The instruction RAM has no reset, so a RAM program must be loaded
+before it is started.
+
+11.5 Rules shared with the functional port
+------------------------------------------
+
+* While the functional port owns a macro with a parked erase, the port drives
+  erase, mass erase and suspend from its own copies. When it releases the
+  macro after the wrapper was reset, it lowers erase itself, holds suspend
+  until busy is low, and only then returns the pins.
+* A busy watchdog timeout ends the command at once with end code TIMEOUT,
+  without waiting for busy low, so the controller's wait on that wrapper
+  ends. The next access to that macro waits for busy low.
