@@ -36,6 +36,7 @@ export PYTHONDONTWRITEBYTECODE := 1
 export SIM
 export SIM_RUN
 export SIM_BUILD
+export SIM_CHECK_EXIT
 
 # Full-size synthesis, run outside CI
 include tools/synth.mk
@@ -54,6 +55,8 @@ help:
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
+	@echo "make model         protocol models, needs the rumur package (not in CI)"
+	@echo "make campaign      full fault campaign on the dedicated build (not in CI)"
 	@echo "make clean         remove $(BUILD_DIR)/"
 
 # -----------------------------------------------------------------------------
@@ -115,5 +118,15 @@ mutants-draw:
 # -----------------------------------------------------------------------------
 # Clean
 # -----------------------------------------------------------------------------
+# -----------------------------------------------------------------------------
+# Outside CI: protocol models and the full fault campaign
+# -----------------------------------------------------------------------------
+.PHONY: model campaign
+model:
+	dv/protocol/run_models.sh $(BUILD_DIR)/model
+
+campaign:
+	$(PYTHON) dv/campaign/run_campaign.py --jobs $(JOBS) --log-dir $(BUILD_DIR)/campaign
+
 clean:
 	rm -rf $(BUILD_DIR)

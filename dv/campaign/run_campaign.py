@@ -21,9 +21,8 @@ BUILDS = {
 
 def run_shard(sim, root, log_dir, build, seed, first, count):
     file_list, top = BUILDS[build]
-    words = shlex.split(sim) + ["-f", file_list, "--top", top, "--seed", "1",
-                                "+TEST=campaign", f"+CAMPAIGN_SEED={seed}",
-                                f"+FIRST={first}", f"+COUNT={count}"]
+    plusargs = f"+TEST=campaign +CAMPAIGN_SEED={seed} +FIRST={first} +COUNT={count}"
+    words = shlex.split(sim.format(files=file_list, top=top, seed=1, plusargs=plusargs))
     log_path = os.path.join(log_dir, f"campaign_{build}_{first}.log")
     with open(log_path, "w", encoding="utf-8") as log:
         code = subprocess.call(words, cwd=root, stdout=log, stderr=subprocess.STDOUT,
@@ -40,8 +39,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1, help="campaign seed")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--log-dir", default="build/campaign")
-    parser.add_argument("--sim", default=os.environ.get("SIM", ""),
-                        help="simulator command (default: $SIM)")
+    parser.add_argument("--sim", default=os.environ.get("SIM_RUN", ""),
+                        help="simulator command template (default: $SIM_RUN)")
     args = parser.parse_args()
 
     if not args.sim:

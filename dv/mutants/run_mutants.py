@@ -27,6 +27,10 @@ NO_BUILD = "NO-BUILD"
 LINE_GONE = "LINE-GONE"
 NO_TEST = "NO-TEST"
 
+# Exit code with which the simulator reports a failed assertion or $error,
+# given by the Makefile from the tool settings
+CHECK_EXIT = os.environ.get("SIM_CHECK_EXIT", "")
+
 # Not a kill, so these count as survivors
 NOT_KILLED = (SURVIVED, TIMEOUT, NO_VERDICT)
 
@@ -120,6 +124,11 @@ def run_mutant(row, test, root, sim_run, sim_build, log_dir, timeout):
             result.detail = failed_line.group(0).strip()
         elif code == 0 and run_tests.PASS_LINE.search(text):
             result.status = SURVIVED
+        elif CHECK_EXIT and code == int(CHECK_EXIT):
+            # An assertion of the design or the testbench fired, so the
+            # simulation itself flagged the fault
+            result.status = KILLED
+            result.detail = f"assertion or $error, exit code {code}"
         else:
             result.status = NO_VERDICT
             result.detail = f"exit code {code} without a TEST FAILED line"
