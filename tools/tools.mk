@@ -11,6 +11,9 @@
 SIM       := poppy sim --timescale 1ns/1ps
 SIM_RUN   := $(SIM) --threads 1 --build-threads 1 -f {files} --top {top} --seed {seed} {plusargs}
 
+# Exit code of a run in which an assertion failed or $error was called
+SIM_CHECK_EXIT := 1
+
 # Compile only, to tell a mutant that does not build from one that fails
 SIM_BUILD := $(SIM) --lint-only --threads 1 --build-threads 1 -f {files} --top {top} --seed {seed}
 
