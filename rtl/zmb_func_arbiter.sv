@@ -98,6 +98,7 @@ module zmb_func_arbiter
   logic   [ACCESS_W-1:0] access_count_r;
   logic   [  WAIT_W-1:0] wait_count_r;
   logic   [N_MACROS-1:0] preempt_r;
+  logic   [N_MACROS-1:0] claim;
   logic   [N_MACROS-1:0] macro_free;
   logic   [N_MACROS-1:0] start_hit;
   logic   [N_MACROS-1:0] start_pending;
@@ -153,48 +154,109 @@ module zmb_func_arbiter
     end
   end
 
-  assign o_preempt = ({N_MACROS{i_rst_n}} & preempt_r) | read_hit;
+  assign claim = ({N_MACROS{i_rst_n}} & preempt_r) | read_hit;
 
   // ---------------------------------------------------------------------------
-  // Arbiter side of the pin mux
+  // Pin ownership
   // ---------------------------------------------------------------------------
-  // The address and margin flops follow the test channel while it owns the
-  // macro, so handing the pins over never changes them while busy is high.
-  logic    [N_MACROS-1:0] read_r;
-  addr_t   [N_MACROS-1:0] addr_r;
-  margin_e [N_MACROS-1:0] margin_r;
+  // The port takes address, read, margin and write data when its read starts
+  // and returns them after the first cycle without a preempt. A parked erase
+  // found at that edge is also held from copies, because a link reset of the
+  // wrapper can drop the test channel's erase under the read. If it was
+  // dropped, the port lowers the erase at the first edge without a read on
+  // the pins and keeps every pin, suspend high, until busy is low. Busy rises
+  // in the cycle the erase falls, so the test channel cannot start under the
+  // held pins, and a read that follows waits for busy low.
+  logic  [N_MACROS-1:0] read_r;
+  logic  [N_MACROS-1:0] own_r;
+  logic  [N_MACROS-1:0] park_r;
+  logic  [N_MACROS-1:0] erase_hold_r;
+  logic  [N_MACROS-1:0] mass_hold_r;
+  logic  [N_MACROS-1:0] suspend_hold_r;
+  logic  [N_MACROS-1:0] own_nxt;
+  logic  [N_MACROS-1:0] park_nxt;
+  logic  [N_MACROS-1:0] erase_hold_nxt;
+  logic  [N_MACROS-1:0] mass_hold_nxt;
+  logic  [N_MACROS-1:0] suspend_hold_nxt;
+  logic  [N_MACROS-1:0] read_nxt;
+  logic  [N_MACROS-1:0] lowering;
+  addr_t [N_MACROS-1:0] addr_r;
 
   for (genvar m = 0; m < N_MACROS; m++) begin : gen_pins
-    always_ff @(posedge i_clk) begin
+    assign read_nxt[m] = start[m] | (read_r[m] & ~capture);
+    assign lowering[m] = park_r[m] & ~erase_hold_r[m];
+
+    // Ownership next state
+    always_comb begin
+      own_nxt[m]          = own_r[m];
+      park_nxt[m]         = park_r[m];
+      erase_hold_nxt[m]   = erase_hold_r[m];
+      mass_hold_nxt[m]    = mass_hold_r[m];
+      suspend_hold_nxt[m] = suspend_hold_r[m];
       if (!i_rst_n) begin
-        read_r[m] <= 1'b0;
-      end else begin
-        read_r[m] <= start[m] | (read_r[m] & ~capture);
+        erase_hold_nxt[m] = 1'b0;
+        mass_hold_nxt[m]  = 1'b0;
+        if (!i_flash[m].busy && !(park_r[m] && erase_hold_r[m])) begin
+          own_nxt[m]          = 1'b0;
+          park_nxt[m]         = 1'b0;
+          suspend_hold_nxt[m] = 1'b0;
+        end
+      end else if (start[m] && !own_r[m]) begin
+        own_nxt[m]          = 1'b1;
+        park_nxt[m]         = i_test_flash[m].erase;
+        erase_hold_nxt[m]   = i_test_flash[m].erase;
+        mass_hold_nxt[m]    = i_test_flash[m].erase_mass;
+        suspend_hold_nxt[m] = i_test_flash[m].suspend;
+      end else if (lowering[m]) begin
+        if (!i_flash[m].busy) begin
+          own_nxt[m]  = start[m];
+          park_nxt[m] = 1'b0;
+        end
+      end else if (park_r[m] && !i_test_flash[m].erase && !read_nxt[m]) begin
+        erase_hold_nxt[m] = 1'b0;
+        mass_hold_nxt[m]  = 1'b0;
+      end else if (own_r[m] && !claim[m]) begin
+        own_nxt[m]  = 1'b0;
+        park_nxt[m] = 1'b0;
       end
     end
 
     always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_r[m] <= 1'b0;
+      end else begin
+        read_r[m] <= read_nxt[m];
+      end
+      own_r[m]          <= own_nxt[m];
+      park_r[m]         <= park_nxt[m];
+      erase_hold_r[m]   <= erase_hold_nxt[m];
+      mass_hold_r[m]    <= mass_hold_nxt[m];
+      suspend_hold_r[m] <= suspend_hold_nxt[m];
+    end
+
+    always_ff @(posedge i_clk) begin
       if (start[m]) begin
-        addr_r[m]   <= start_word;
-        margin_r[m] <= MARGIN_NORMAL;
-      end else if (!i_yield[m]) begin
-        addr_r[m]   <= i_test_flash[m].addr;
-        margin_r[m] <= i_test_flash[m].margin;
-      end else if (!i_rst_n && !i_flash[m].busy) begin
-        addr_r[m]   <= '0;
-        margin_r[m] <= MARGIN_NORMAL;
+        addr_r[m] <= start_word;
       end
     end
 
     always_comb begin
       o_flash[m] = i_test_flash[m];
-      if (i_yield[m]) begin
+      if (own_r[m]) begin
         o_flash[m].addr   = addr_r[m];
+        o_flash[m].wdata  = '0;
         o_flash[m].read   = read_r[m];
-        o_flash[m].margin = margin_r[m];
+        o_flash[m].margin = MARGIN_NORMAL;
+      end
+      if (park_r[m]) begin
+        o_flash[m].erase      = erase_hold_r[m];
+        o_flash[m].erase_mass = mass_hold_r[m];
+        o_flash[m].suspend    = suspend_hold_r[m];
       end
     end
   end
+
+  assign o_preempt = claim;
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -298,9 +360,27 @@ module zmb_func_arbiter
       i_rst_n && o_preempt[m] && i_yield[m] |=> i_yield[m])
     else $error("zmb_func_arbiter: macro %0d taken back under preempt", m);
 
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && read_r[m] |-> own_r[m])
+    else $error("zmb_func_arbiter: read on macro %0d without its pins", m);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && park_r[m] |-> own_r[m])
+    else $error("zmb_func_arbiter: erase held on macro %0d without its pins", m);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && own_r[m] && !lowering[m] |-> i_yield[m])
+    else $error("zmb_func_arbiter: macro %0d owned without yield", m);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && park_r[m] && erase_hold_r[m] |-> suspend_hold_r[m])
+    else $error("zmb_func_arbiter: erase held on macro %0d is not suspended", m);
+
     // verilog_format: off
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && read_r[m] ##1 read_r[m] |-> $stable({addr_r[m], margin_r[m]}))
+      i_rst_n && read_r[m] |-> !$fell(o_flash[m].erase))
+    else $error("zmb_func_arbiter: erase fell under a read on macro %0d", m);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && read_r[m] ##1 read_r[m] |-> $stable(addr_r[m]))
     else $error("zmb_func_arbiter: address moved during a read on macro %0d", m);
     // verilog_format: on
   end

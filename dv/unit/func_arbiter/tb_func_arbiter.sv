@@ -32,21 +32,25 @@ module tb_func_arbiter
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  int   cycle;
-  logic rst_n;
-  logic power_on_n;
-  bit   reset_low  [int];
+  int                  cycle;
+  logic                rst_n;
+  logic                power_on_n;
+  bit                  reset_low     [int];
+  logic [N_MACROS-1:0] link_rst_n;
+  logic [N_MACROS-1:0] link_reset_low[int];
 
   initial begin
     cycle      = 0;
     rst_n      = 1'b0;
     power_on_n = 1'b0;
+    link_rst_n = '1;
   end
 
   // The cycle count is the index of the cycle that the edge starts
   always @(posedge clk) begin
     cycle      <= cycle + 1;
     rst_n      <= !reset_low.exists(cycle + 1);
+    link_rst_n <= link_reset_low.exists(cycle + 1) ? ~link_reset_low[cycle+1] : '1;
     power_on_n <= cycle >= 1;
   end
 
@@ -128,6 +132,7 @@ module tb_func_arbiter
     ) u_stub (
         .i_clk                (clk),
         .i_rst_n              (rst_n),
+        .i_link_rst_n         (link_rst_n[m]),
         .i_mode               (stub_mode[m]),
         .i_preempt            (preempt[m]),
         .i_flash              (macro_rsp[m]),
@@ -296,12 +301,35 @@ module tb_func_arbiter
     return t;
   endfunction
 
+  // A link reset that lowers a suspended erase adds one more recovery to a
+  // read that waits on that macro
+  int last_link_reset[N_MACROS];
+
+  initial begin
+    for (int m = 0; m < N_MACROS; m++) begin
+      last_link_reset[m] = -1000;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int m = 0; m < N_MACROS; m++) begin
+      if (link_rst_n[m] !== 1'b1) begin
+        last_link_reset[m] = cycle;
+      end
+    end
+  end
+
   task automatic finish_transfer(transfer_t t);
     int    latency;
+    int    limit;
+    bit    link_reset_near;
     bit    expect_error;
     string reason;
-    latency         = cycle - t.accept_cycle;
-    expect_error    = t.decode_error || t.watchdog || t.reset_seen;
+    latency = cycle - t.accept_cycle;
+    link_reset_near = t.macro < N_MACROS
+                    && last_link_reset[t.macro] >= t.accept_cycle - T_ACC - T_HV - 2;
+    limit = link_reset_near ? LATENCY_LIMIT + T_HV : LATENCY_LIMIT;
+    expect_error = t.decode_error || t.watchdog || t.reset_seen;
     last_okay_valid = 1'b0;
     if (!t.ours) begin
       if (hresp !== 1'b0) begin
@@ -337,11 +365,11 @@ module tb_func_arbiter
       reason = $sformatf("HRDATA %h %h, expected %h", hrdata_check, hrdata, t.data);
       fail($sformatf("%s, macro %0d word %h", reason, t.macro, t.word));
     end
-    if (latency < L_IDLE || latency > LATENCY_LIMIT) begin
+    if (latency < L_IDLE || latency > limit) begin
       reason = activity_name(t.activity);
       fail($sformatf("latency %0d over the limit, stub activity %s", latency, reason));
     end
-    if ((t.idle_path || t.kept) && latency != L_IDLE) begin
+    if ((t.idle_path || t.kept) && !link_reset_near && latency != L_IDLE) begin
       reason = t.kept ? "kept" : "idle";
       fail($sformatf("latency %0d on the %s path", latency, reason));
     end
@@ -493,6 +521,48 @@ module tb_func_arbiter
   end
 
   // ---------------------------------------------------------------------------
+  // Erase held by the port across a link reset
+  // ---------------------------------------------------------------------------
+  // A read under a held erase means the stub dropped its erase while the port
+  // kept the macro parked. A lowered erase is one the port ended itself after
+  // the stub had dropped it, and it must be followed by the pins coming back.
+  logic [N_MACROS-1:0] previous_test_erase;
+  logic [N_MACROS-1:0] previous_macro_erase;
+  logic [N_MACROS-1:0] previous_macro_read;
+  int                  held_reads;
+  int                  reset_starts;
+  int                  port_lowered;
+
+  initial begin
+    held_reads   = 0;
+    reset_starts = 0;
+    port_lowered = 0;
+  end
+
+  always @(posedge clk) begin
+    for (int m = 0; m < N_MACROS; m++) begin
+      if (cycle > 2 && rst_n === 1'b1) begin
+        if (macro_req[m].read && !previous_macro_read[m] && previous_test_erase[m]
+            && !test_flash[m].erase) begin
+          reset_starts++;
+        end
+        if (macro_req[m].read && macro_req[m].erase && !test_flash[m].erase) begin
+          held_reads++;
+        end
+        if (previous_macro_erase[m] && !macro_req[m].erase && !previous_test_erase[m]) begin
+          port_lowered++;
+          if (!macro_req[m].suspend) begin
+            fail($sformatf("macro %0d erase lowered without suspend held", m));
+          end
+        end
+      end
+      previous_test_erase[m]  <= test_flash[m].erase;
+      previous_macro_erase[m] <= macro_req[m].erase;
+      previous_macro_read[m]  <= macro_req[m].read;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
   task automatic tick(int count = 1);
@@ -550,6 +620,15 @@ module tb_func_arbiter
     resets_injected = 1'b1;
     for (int c = first; c < first + count; c++) begin
       reset_low[c] = 1'b1;
+    end
+  endtask
+
+  task automatic link_reset_for(int macro, int first, int count);
+    for (int c = first; c < first + count; c++) begin
+      if (!link_reset_low.exists(c)) begin
+        link_reset_low[c] = '0;
+      end
+      link_reset_low[c][macro] = 1'b1;
     end
   endtask
 
@@ -811,6 +890,79 @@ module tb_func_arbiter
              error_count, reset_error_count, worst_latency);
   endtask
 
+  // A parked erase on one macro, a burst of reads to it, and a link reset of
+  // its stub placed at offset cycles from the first address phase. Every read
+  // must end OKAY within the bound, and the pins must be the stub's again once
+  // the burst is over and busy is low.
+  task automatic link_reset_round(int macro, int offset, int reads);
+    localparam int LEAD = 5;
+    int reset_cycle;
+    stub_mode[macro] = MODE_PARKED;
+    wait_idle();
+    while (stub_activity[macro] != ACT_PARKED || macro_rsp[macro].busy) tick();
+    reset_cycle = cycle + 1 + LEAD + offset;
+    link_reset_for(macro, reset_cycle, 1 + $urandom_range(2));
+    push_idle(LEAD);
+    repeat (reads) push_access(macro, random_word());
+    wait_idle();
+    while (cycle < reset_cycle + 4) tick();
+    tick(T_HV + 2);
+    if (macro_req[macro] !== test_flash[macro]) begin
+      fail($sformatf("pins of macro %0d not returned after the link reset", macro));
+    end
+  endtask
+
+  task automatic test_link_reset_read_in_flight();
+    set_modes(MODE_IDLE);
+    tick(20);
+    for (int round = 0; round < 8; round++) begin
+      for (int reads = 1; reads <= 3; reads++) begin
+        for (int offset = 1; offset <= reads * L_IDLE; offset++) begin
+          link_reset_round(round % N_MACROS, offset, reads);
+        end
+      end
+    end
+    $display("link reset, read in flight: %0d reads under a held erase, %0d erases lowered",
+             held_reads, port_lowered);
+    if (held_reads == 0 || port_lowered == 0) begin
+      fail("link reset under a read not reached");
+    end
+  endtask
+
+  task automatic test_link_reset_read_start();
+    set_modes(MODE_IDLE);
+    tick(20);
+    for (int round = 0; round < 8; round++) begin
+      for (int offset = -3; offset <= 0; offset++) begin
+        link_reset_round(round % N_MACROS, offset, 1 + $urandom_range(1));
+      end
+    end
+    $display("link reset, read about to start: %0d reads started at the reset, %0d lowered",
+             reset_starts, port_lowered);
+    if (reset_starts == 0 || port_lowered == 0) begin
+      fail("read start at a link reset not reached");
+    end
+  endtask
+
+  task automatic test_link_reset_random();
+    for (int round = 0; round < 30; round++) begin
+      for (int m = 0; m < N_MACROS; m++) begin
+        stub_mode[m] = $urandom_range(MODE_COUNT - 1);
+      end
+      repeat (100) begin
+        push_random(5, 6);
+        wait_plan(3);
+        if ($urandom_range(19) == 0) begin
+          link_reset_for($urandom_range(N_MACROS - 1), cycle + 1 + $urandom_range(4),
+                         1 + $urandom_range(2));
+        end
+      end
+    end
+    wait_idle();
+    $display("link reset, random: %0d OKAY, %0d ERROR, %0d reads under a held erase, %0d lowered",
+             okay_count, error_count, held_reads, port_lowered);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -831,17 +983,20 @@ module tb_func_arbiter
     tick(8);
 
     case (test)
-      "idle_latency":            test_idle_latency();
-      "latency_modes":           test_latency_modes();
-      "spare":                   test_spare();
-      "bad_access":              test_bad_access();
-      "watchdog":                test_watchdog();
-      "reset_address_phase":     test_reset_address_phase();
-      "reset_data_phase":        test_reset_data_phase();
-      "first_cycle_after_reset": test_first_cycle_after_reset();
-      "final_pulse_cycle":       test_final_pulse_cycle();
-      "random":                  test_random();
-      default:                   fail($sformatf("unknown test %s", test));
+      "idle_latency":              test_idle_latency();
+      "latency_modes":             test_latency_modes();
+      "spare":                     test_spare();
+      "bad_access":                test_bad_access();
+      "watchdog":                  test_watchdog();
+      "reset_address_phase":       test_reset_address_phase();
+      "reset_data_phase":          test_reset_data_phase();
+      "first_cycle_after_reset":   test_first_cycle_after_reset();
+      "final_pulse_cycle":         test_final_pulse_cycle();
+      "random":                    test_random();
+      "link_reset_read_in_flight": test_link_reset_read_in_flight();
+      "link_reset_read_start":     test_link_reset_read_start();
+      "link_reset_random":         test_link_reset_random();
+      default:                     fail($sformatf("unknown test %s", test));
     endcase
 
     tick(10);

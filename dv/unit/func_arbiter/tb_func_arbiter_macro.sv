@@ -31,13 +31,18 @@ module tb_func_arbiter_macro
   data_t      junk_r;
 
   logic       pulse_now;
+  logic       recovery_start;
   logic       start_now;
   logic       in_access_now;
   int         position_now;
   logic       busy_now;
 
+  // Recovery follows a falling strobe, a parked erase lowered included, and a
+  // rising suspend, from the cycle of the change
   assign pulse_now = i_req.prog | (i_req.erase & ~i_req.suspend);
-  assign busy_now = i_stuck_busy | pulse_now | (recovery_r != 0);
+  assign recovery_start = (previous_r.prog & ~i_req.prog) | (previous_r.erase & ~i_req.erase)
+                        | (previous_r.erase & i_req.erase & i_req.suspend & ~previous_r.suspend);
+  assign busy_now = i_stuck_busy | pulse_now | recovery_start | (recovery_r != 0);
   assign start_now = i_req.read
                    & (~previous_r.read | (in_access_r & access_position_r == T_ACC - 1));
   assign in_access_now = start_now | (i_req.read & in_access_r & access_position_r < T_ACC - 1);
@@ -68,8 +73,8 @@ module tb_func_arbiter_macro
       if (start_now && previous_busy_r) begin
         protocol_error("read started while busy");
       end
-      if (i_req.read && pulse_now) begin
-        protocol_error("read during a pulse");
+      if (i_req.read && busy_now) begin
+        protocol_error("read during a pulse or its recovery");
       end
       if (i_req.prog && i_req.erase && !i_req.suspend) begin
         protocol_error("program and erase pulses together");
@@ -78,13 +83,17 @@ module tb_func_arbiter_macro
           && (i_req.addr != access_addr_r || i_req.margin != access_margin_r)) begin
         protocol_error("address or margin changed during an access");
       end
+      if (in_access_r && access_position_r < T_ACC - 1 && i_req.read
+          && i_req.wdata != previous_r.wdata) begin
+        protocol_error("write data changed during an access");
+      end
       if (previous_busy_r && i_req.prog && !previous_r.prog) begin
         protocol_error("program raised while busy");
       end
       if (previous_busy_r && i_req.erase && !previous_r.erase) begin
         protocol_error("erase raised while busy");
       end
-      if (previous_busy_r && i_req.erase && previous_r.suspend && !i_req.suspend) begin
+      if (previous_busy_r && previous_r.suspend && !i_req.suspend) begin
         protocol_error("suspend lowered while busy");
       end
       if (previous_busy_r && (i_req.addr != previous_r.addr || i_req.wdata != previous_r.wdata
@@ -116,8 +125,8 @@ module tb_func_arbiter_macro
         access_addr_r   <= i_req.addr;
         access_margin_r <= i_req.margin;
       end
-      if (pulse_now) begin
-        recovery_r <= T_HV;
+      if (recovery_start) begin
+        recovery_r <= T_HV - 1;
       end else if (recovery_r != 0) begin
         recovery_r <= recovery_r - 1;
       end

@@ -13,6 +13,7 @@ module tb_func_arbiter_stub
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    input  logic       i_link_rst_n,
     input  int         i_mode,
     input  logic       i_preempt,
     input  flash_rsp_t i_flash,
@@ -31,6 +32,9 @@ module tb_func_arbiter_stub
     PHASE_PULSE,
     PHASE_SPLIT
   } phase_e;
+
+  // A wrapper needs a new command after a link reset, which takes far longer
+  localparam int LINK_RESET_GAP = 4;
 
   localparam addr_t WORD_MASK = addr_t'((1 << WORD_BITS) - 1);
   localparam addr_t SECTOR_MASK = WORD_MASK & ~addr_t'((1 << OFFSET_BITS) - 1);
@@ -119,7 +123,7 @@ module tb_func_arbiter_stub
   // Sequencer side of the handshake
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || !i_link_rst_n) begin
       // Strobes drop at once; the rest waits for busy low as a real reset does
       pins_r.read       <= 1'b0;
       pins_r.prog       <= 1'b0;
@@ -137,7 +141,7 @@ module tb_func_arbiter_stub
       pulse_left_r          <= 0;
       position_r            <= 0;
       reads_left_r          <= 0;
-      gap_r                 <= 0;
+      gap_r                 <= i_rst_n ? LINK_RESET_GAP : 0;
       park_after_r          <= 0;
       splits_r              <= 0;
       last_cycle_preempts_r <= 0;
