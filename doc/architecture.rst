@@ -98,12 +98,14 @@ budget has no cycle to spare. A read starts when preempt and yield were high
 and busy was low in the cycle before, so the arbiter and the sequencer never
 start an access in the same cycle.
 
-The arbiter's address and margin flops copy the test channel's pins while
-the test owns a macro. When the test yields, the pin multiplexer switches to
-these flops without any change on the pins, so the address never moves
-during high-voltage recovery. Program, erase and suspend always come from the
-test channel, so a suspended erase stays parked while the functional read
-runs.
+The pin multiplexer of a macro is switched by the arbiter's own flop, set
+at the edge where its read starts, with busy low, and cleared when it
+releases the macro. So the address, margin and write data change only while
+busy is low, never during high-voltage recovery. Program always comes from
+the test channel. A read on a parked erase drives its own copies of erase,
+mass erase and suspend, so a link reset of the wrapper cannot end the erase
+under the read. The arbiter then ends the erase itself and returns the pins
+once busy is low.
 
 4 Variants
 ==========
@@ -136,9 +138,9 @@ The design keeps every requirement and target of the plan. The points below
 differ from the plan's text, and each has a test in the design review table.
 
 * The pin multiplexer is a two-input multiplexer of flops with a flop
-  select, not a flop. The arbiter's address flops copy the test channel
-  while the test owns the macro, so a hand-over never changes a pin while
-  busy is high.
+  select, not a flop. Its select is the arbiter's own flop, set when its read
+  starts with busy low, so a hand-over never changes a pin while busy is
+  high.
 * Busy is defined cycle by cycle (interface specification, section 2.1),
   and a reset may end a read access early.
 * A busy watchdog timeout ends the command at once without waiting for busy

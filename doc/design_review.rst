@@ -123,8 +123,8 @@ The cases are listed below.
    * - 2
      - A link reset during a parked erase corrupts a functional read
      - High
-     - ARB_FIX
-     - ARB_TEST
+     - Fixed. A functional read on a parked erase drives its own copies of erase, mass erase and suspend, and after a link reset the port ends the erase itself and waits for busy low before it returns the pins
+     - func_arbiter_link_reset_read_in_flight, func_arbiter_link_reset_read_start, func_arbiter_link_reset_random, DEDTB_PARKED
    * - 3
      - A control access that meets the end of an element overwrites a configuration register
      - High

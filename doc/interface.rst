@@ -630,13 +630,18 @@ The worst case is a preempt seen in the address phase, the pulse lowered at
 the next edge, T_HV = 2 cycles of recovery, and the read issued at the
 following edge, which gives L_idle + 3. In general the added latency is
 max(T_ACC, T_HV + 1) cycles, so the target holds for T_ACC up to 4 and T_HV
-up to 3.
+up to 3. A read that meets a link reset of the wrapper of its macro
+(dedicated variant) may take T_HV cycles more, because the erase that the
+reset ends needs its own recovery.
 
-The port takes the address, read and margin pins of the macro at the edge
-where it starts its read, which needs busy low, and returns them at the edge
-where it releases the macro. The other pins keep the test's values, so a
-suspended erase stays parked and the test's address is back on the pins
-before the test resumes.
+The port takes the address, read, margin and write data pins of the macro
+at the edge where it starts its read, which needs busy low, and returns them
+at the edge where it releases the macro. Write data is driven low while the
+port owns the macro. Program comes from the test channel. Erase, mass erase
+and suspend come from the test channel too, except that the port copies them
+when it starts a read on a parked erase and drives the copies until it
+releases the macro (section 11.5), so a suspended erase stays parked and the
+test's address is back on the pins before the test resumes.
 
 9 Reset
 =======
@@ -852,10 +857,14 @@ before it is started.
 11.5 Rules shared with the functional port
 ------------------------------------------
 
-* While the functional port owns a macro with a parked erase, the port drives
-  erase, mass erase and suspend from its own copies. When it releases the
-  macro after the wrapper was reset, it lowers erase itself, holds suspend
-  until busy is low, and only then returns the pins.
+* When the functional port starts a read on a macro whose erase is parked,
+  it copies erase, mass erase and suspend from the test channel and drives
+  the copies until it releases the macro. A read that starts at the same
+  edge as a link reset therefore never sees the erase fall. If the test
+  channel's erase has dropped meanwhile, the port lowers erase and mass erase
+  at the first edge with no read of its own on the pins, holds suspend and
+  the other pins until busy is low, and only then returns the pins. A read of
+  that macro in the meantime waits for busy low.
 * A busy watchdog timeout ends the command at once with end code TIMEOUT,
   without waiting for busy low, so the controller's wait on that wrapper
   ends. The next access to that macro waits for busy low.
