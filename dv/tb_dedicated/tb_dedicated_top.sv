@@ -1,0 +1,1403 @@
+// =============================================================================
+// tb_dedicated_top.sv: top-level tests of the dedicated variant
+// =============================================================================
+
+module tb_dedicated_top;
+
+  import zmb_pkg::*;
+  import zmb_flash_pkg::*;
+  import tb_dedicated_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Scaled widths of the RAM programs
+  // ---------------------------------------------------------------------------
+  localparam int PROG_WIDTH = 8;
+  localparam int SOFT_WIDTH = 4;
+  localparam int ERASE_WIDTH = 4;
+  localparam int ERASE_PRESCALE = 1;
+  localparam int MAX_PULSES = 'h488;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, watchdog
+  // ---------------------------------------------------------------------------
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+  longint unsigned cycle_limit;
+
+  initial clk = 1'b0;
+  always #8 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+  always @(cycle) tb_dedicated_pkg::cycle = cycle;
+
+  always @(posedge clk) begin
+    if (cycle > cycle_limit) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "TEST FAILED: watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                      sys_valid;
+  logic                      sys_ready;
+  logic [         3:0]       sys_cmd;
+  logic [         1:0]       sys_wrapper;
+  logic [         7:0]       sys_addr;
+  logic [        31:0]       sys_wdata;
+  logic                      sys_rsp_valid;
+  logic                      sys_rsp_error;
+  logic [        31:0]       sys_rdata;
+  logic                      done;
+  logic                      fail;
+  logic                      halted;
+
+  logic                      hsel;
+  logic [        31:0]       haddr;
+  logic [         1:0]       htrans;
+  logic                      hwrite;
+  logic                      hreadyout;
+  logic                      hresp;
+  logic [        63:0]       hrdata;
+  logic [         7:0]       hrdata_check;
+
+  logic [N_MACROS-1:0][16:0] flash_addr;
+  logic [N_MACROS-1:0][71:0] flash_wdata;
+  logic [N_MACROS-1:0]       flash_read;
+  logic [N_MACROS-1:0][ 1:0] flash_margin;
+  logic [N_MACROS-1:0]       flash_prog;
+  logic [N_MACROS-1:0]       flash_erase;
+  logic [N_MACROS-1:0]       flash_erase_mass;
+  logic [N_MACROS-1:0]       flash_suspend;
+  logic [N_MACROS-1:0][71:0] flash_rdata;
+  logic [N_MACROS-1:0]       flash_busy;
+
+  zmb_dedicated_top #(
+      .N_MACROS      (N_MACROS),
+      .SECTOR_BITS   (SECTOR_BITS),
+      .ROW_BITS      (ROW_BITS),
+      .COL_BITS      (COL_BITS),
+      .T_ACC         (T_ACC),
+      .WATCHDOG_LIMIT(WATCHDOG_LIMIT)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_sys_valid       (sys_valid),
+      .o_sys_ready       (sys_ready),
+      .i_sys_cmd         (sys_cmd),
+      .i_sys_wrapper     (sys_wrapper),
+      .i_sys_addr        (sys_addr),
+      .i_sys_wdata       (sys_wdata),
+      .o_sys_rsp_valid   (sys_rsp_valid),
+      .o_sys_rsp_error   (sys_rsp_error),
+      .o_sys_rdata       (sys_rdata),
+      .i_hsel            (hsel),
+      .i_haddr           (haddr),
+      .i_htrans          (htrans),
+      .i_hwrite          (hwrite),
+      .i_hsize           (3'd3),
+      .i_hburst          (3'd0),
+      .i_hprot           (4'd0),
+      .i_hwdata          (64'd0),
+      .i_hready          (hreadyout),
+      .o_hreadyout       (hreadyout),
+      .o_hresp           (hresp),
+      .o_hrdata          (hrdata),
+      .o_hrdata_check    (hrdata_check),
+      .o_flash_addr      (flash_addr),
+      .o_flash_wdata     (flash_wdata),
+      .o_flash_read      (flash_read),
+      .o_flash_margin    (flash_margin),
+      .o_flash_prog      (flash_prog),
+      .o_flash_erase     (flash_erase),
+      .o_flash_erase_mass(flash_erase_mass),
+      .o_flash_suspend   (flash_suspend),
+      .i_flash_rdata     (flash_rdata),
+      .i_flash_busy      (flash_busy),
+      .o_done            (done),
+      .o_fail            (fail),
+      .o_halted          (halted)
+  );
+
+  for (genvar m = 0; m < N_MACROS; m++) begin : g_macro
+    zmb_flash_model #(
+        .SECTOR_BITS(SECTOR_BITS),
+        .ROW_BITS   (ROW_BITS),
+        .COL_BITS   (COL_BITS),
+        .T_ACC      (T_ACC),
+        .T_HV       (T_HV),
+        .MACRO_ID   (m)
+    ) u_flash (
+        .i_clk       (clk),
+        .i_addr      (flash_addr[m]),
+        .i_wdata     (flash_wdata[m]),
+        .i_read      (flash_read[m]),
+        .i_margin    (flash_margin[m]),
+        .i_prog      (flash_prog[m]),
+        .i_erase     (flash_erase[m]),
+        .i_erase_mass(flash_erase_mass[m]),
+        .i_suspend   (flash_suspend[m]),
+        .o_rdata     (flash_rdata[m]),
+        .o_busy      (flash_busy[m])
+    );
+  end
+
+  bind zmb_wrapper tb_dedicated_probe #(
+      .INDEX(MACRO_OFFSET)
+  ) u_probe (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wir_write  (i_wir_write),
+      .i_wir_data   (i_wir_data),
+      .o_wir_refused(o_wir_refused),
+      .i_reg_read   (i_reg_read),
+      .i_reg_addr   (i_reg_addr),
+      .o_reg_rdata  (o_reg_rdata),
+      .o_locked     (o_locked),
+      .o_finish     (o_finish)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shared state
+  // ---------------------------------------------------------------------------
+  zmb_flash_array        cells             [N_MACROS];
+  bit             [63:0] spare             [N_MACROS];
+  int                    errors;
+  int                    sys_accepted;
+  int                    sys_responses;
+  int                    worst_latency;
+  int                    ahb_reads;
+  int                    ahb_errors;
+  int                    ahb_served_locked;
+  int                    locked_reads;
+  bit                    traffic_on;
+
+  function automatic void error(string text);
+    errors++;
+    $display("ERROR: %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    if (!ok) error(text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Invariant monitors
+  // ---------------------------------------------------------------------------
+  logic                      rst_sampled;
+  logic [N_MACROS-1:0]       busy_last;
+  logic [N_MACROS-1:0][16:0] addr_last;
+  logic [N_MACROS-1:0][71:0] wdata_last;
+  logic [N_MACROS-1:0][ 1:0] margin_last;
+  logic [N_MACROS-1:0]       suspend_last;
+
+  always @(posedge clk) begin
+    if (!rst_n && sys_ready === 1'b1) error("system port ready while i_rst_n is low");
+    if (sys_valid && sys_ready && rst_n) sys_accepted++;
+    if (sys_rsp_valid === 1'b1) begin
+      sys_responses++;
+      if (sys_responses > sys_accepted) error("system port response without a command");
+    end
+
+    for (int m = 0; m < N_MACROS; m++) begin
+      automatic bit in_reset = (rst_sampled === 1'b0) || !wrapper_rst_n[m];
+      automatic bit link_reset = (rst_sampled === 1'b1) && !wrapper_rst_n[m];
+
+      // one op outstanding
+      if (flash_read[m] && (flash_prog[m] || (flash_erase[m] && !flash_suspend[m])))
+        error($sformatf("macro %0d: read during a pulse", m));
+      if (flash_prog[m] && flash_erase[m])
+        error($sformatf("macro %0d: program and erase together", m));
+
+      // pins in reset
+      // The functional port may keep a parked erase through a link reset, so
+      // only an applied pulse counts there.
+      if (rst_sampled === 1'b0 && (flash_prog[m] || flash_erase[m] || flash_erase_mass[m]))
+        error($sformatf("macro %0d: strobe high after a reset edge", m));
+      if (link_reset && (flash_prog[m] || (flash_erase[m] && !flash_suspend[m])))
+        error($sformatf("macro %0d: pulse applied after a link reset edge", m));
+      if ((rst_sampled === 1'b0) && flash_read[m])
+        error($sformatf("macro %0d: read high after a reset edge", m));
+      if (in_reset && busy_last[m] &&
+          (flash_addr[m] !== addr_last[m] || flash_wdata[m] !== wdata_last[m] ||
+           flash_margin[m] !== margin_last[m] || flash_suspend[m] !== suspend_last[m]))
+        error($sformatf("macro %0d: address, data, margin or suspend moved in reset while busy", m
+              ));
+    end
+
+    rst_sampled  <= rst_n;
+    busy_last    <= flash_busy;
+    addr_last    <= flash_addr;
+    wdata_last   <= flash_wdata;
+    margin_last  <= flash_margin;
+    suspend_last <= flash_suspend;
+  end
+
+  // ---------------------------------------------------------------------------
+  // System port master
+  // ---------------------------------------------------------------------------
+  task automatic sys_access(input logic [3:0] cmd, input int wrapper, input int addr,
+                            input bit [31:0] wdata, output bit rsp_error, output bit [31:0] rdata);
+    longint unsigned limit = cycle + 20_000;
+    @(negedge clk);
+    sys_valid   = 1'b1;
+    sys_cmd     = cmd;
+    sys_wrapper = 2'(wrapper);
+    sys_addr    = 8'(addr);
+    sys_wdata   = wdata;
+    do begin
+      @(posedge clk);
+      if (cycle > limit) error($sformatf("system command %0d never accepted", cmd));
+    end while (!(sys_ready === 1'b1 && rst_n === 1'b1));
+    #1;
+    sys_valid = 1'b0;
+    while (sys_rsp_valid !== 1'b1) @(posedge clk);
+    rsp_error = sys_rsp_error;
+    rdata     = sys_rdata;
+    @(negedge clk);
+  endtask
+
+  task automatic sys_ok(logic [3:0] cmd, int wrapper, int addr, bit [31:0] wdata,
+                        output bit [31:0] rdata);
+    bit rsp_error;
+    sys_access(cmd, wrapper, addr, wdata, rsp_error, rdata);
+    check(!rsp_error, $sformatf(
+          "system command %0d to wrapper %0d addr %02h refused", cmd, wrapper, addr));
+  endtask
+
+  task automatic sys_command(logic [3:0] cmd, int wrapper, int addr, bit [31:0] wdata);
+    bit [31:0] rdata;
+    sys_ok(cmd, wrapper, addr, wdata, rdata);
+  endtask
+
+  task automatic sys_refused(logic [3:0] cmd, int wrapper, int addr, bit [31:0] wdata, string what);
+    bit        rsp_error;
+    bit [31:0] rdata;
+    sys_access(cmd, wrapper, addr, wdata, rsp_error, rdata);
+    check(rsp_error, {what, ": no error response"});
+  endtask
+
+  task automatic sys_status(output bit [31:0] status);
+    sys_ok(SYS_STATUS, 0, 0, 32'd0, status);
+  endtask
+
+  task automatic wrapper_read(int wrapper, reg_addr_t register, output bit [31:0] data);
+    sys_ok(SYS_WRAPPER_READ, wrapper, int'(register), 32'd0, data);
+  endtask
+
+  task automatic wrapper_control(int wrapper, int bits);
+    sys_command(SYS_WRAPPER_CONTROL, wrapper, 0, 32'(bits));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AHB read master
+  // ---------------------------------------------------------------------------
+  task automatic ahb_read(int macro, addr_t word, bit now, output bit okay, output bit [71:0] data,
+                          output int latency, output bit locked_window);
+    // Drive just after the edge, never in the timestep of the edge itself
+    if (!now) @(negedge clk);
+    else #1;
+    hsel = 1'b1;
+    htrans = 2'b10;
+    hwrite = 1'b0;
+    haddr = {10'd0, 2'(macro), word, 3'd0};
+    locked_window = wrapper_locked[macro];
+    do @(posedge clk); while (hreadyout !== 1'b1);
+    #1;
+    locked_window |= wrapper_locked[macro];
+    hsel    = 1'b0;
+    htrans  = 2'b00;
+    latency = 0;
+    do begin
+      @(posedge clk);
+      latency++;
+      if (latency == 1) locked_window |= wrapper_locked[macro];
+    end while (hreadyout !== 1'b1);
+    okay = (hresp === 1'b0);
+    data = {hrdata_check, hrdata};
+    if (!okay && latency < 2) error("AHB ERROR response shorter than two cycles");
+    ahb_reads++;
+    if (latency > worst_latency) worst_latency = latency;
+  endtask
+
+  // One read with its expected response, from the model and the spare maps
+  task automatic ahb_checked_read(int macro, addr_t word, bit now = 1'b0);
+    bit        okay;
+    bit [71:0] data;
+    bit [71:0] expected;
+    int        latency;
+    bit        locked_window;
+    bit        spare_sector;
+    ahb_read(macro, word, now, okay, data, latency, locked_window);
+    spare_sector = spare[macro][int'(word)>>OFFSET_BITS];
+    if (okay) begin
+      if (locked_window) ahb_served_locked++;
+      expected = cells[macro].peek(word, MARGIN_NORMAL);
+      check(data === expected, $sformatf(
+            "AHB read macro %0d word %05h: %018h, model %018h", macro, word, data, expected));
+    end else begin
+      ahb_errors++;
+      check(spare_sector && locked_window, $sformatf(
+            "AHB read macro %0d word %05h: ERROR on a non-spare sector or an unlocked macro",
+            macro,
+            word
+            ));
+    end
+  endtask
+
+  task automatic ahb_traffic(int sector_bias);
+    while (traffic_on) begin
+      int    macro = $urandom_range(N_MACROS - 1);
+      addr_t word = addr_t'($urandom_range(WORDS - 1));
+      if (sector_bias >= 0 && $urandom_range(3) != 0)
+        word = addr_t'((sector_bias << OFFSET_BITS) | $urandom_range(SECTOR_WORDS - 1));
+      repeat ($urandom_range(30)) @(negedge clk);
+      ahb_checked_read(macro, word);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Set-up and programs
+  // ---------------------------------------------------------------------------
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (T_HV + 2) @(negedge clk);
+  endtask
+
+  task automatic write_spare(int wrapper, bit [63:0] map);
+    sys_command(SYS_WRITE_SPARE, wrapper, 0, map[31:0]);
+    sys_command(SYS_WRITE_SPARE, wrapper, 1, map[63:32]);
+    spare[wrapper] = map;
+  endtask
+
+  task automatic prepare(bit nominal);
+    foreach (cells[m]) begin
+      cells[m].clear_faults();
+      cells[m].erase_all();
+      cells[m].clear_counters();
+      cells[m].op_log.delete();
+      if (nominal)
+        cells[m].set_widths(PROG_WIDTH_RESET, SOFT_WIDTH_RESET,
+                            ERASE_WIDTH_RESET * (ERASE_PRESCALE_RESET + 1));
+      else cells[m].set_widths(PROG_WIDTH, SOFT_WIDTH, ERASE_WIDTH * (ERASE_PRESCALE + 1));
+    end
+    reset_dut();
+    for (int m = 0; m < N_MACROS; m++) write_spare(m, 64'((1 << SECTORS) - 1));
+  endtask
+
+  function automatic void config_words(ref bit [31:0] words[$], input int mask, bit halt_mode,
+                                       int size, int prog_width, int erase_width);
+    words.push_back(ins_select(mask));
+    words.push_back(ins_write_reg(REG_START_ADDR, 0));
+    words.push_back(ins_write_reg(REG_SIZE, size));
+    words.push_back(ins_write_reg(REG_MACRO, 0));
+    words.push_back(ins_write_reg(REG_MODE, halt_mode));
+    words.push_back(ins_write_reg(REG_PROG_WIDTH, prog_width));
+    words.push_back(ins_write_reg(REG_SOFT_WIDTH, SOFT_WIDTH));
+    words.push_back(ins_write_reg(REG_ERASE_WIDTH, erase_width));
+    words.push_back(ins_write_reg(REG_ERASE_PRESCALE, ERASE_PRESCALE));
+    words.push_back(ins_write_reg(REG_MAX_PULSES, MAX_PULSES));
+  endfunction
+
+  function automatic void add_element(ref bit [31:0] words[$], input element_t e);
+    words.push_back(ins_element());
+    words.push_back(32'(e));
+  endfunction
+
+  task automatic load_program(bit [31:0] words[$]);
+    check(words.size() <= PROGRAM_WORDS, "program too long");
+    for (int pc = 0; pc < PROGRAM_WORDS; pc++)
+      sys_command(SYS_LOAD_RAM, 0, pc, (pc < words.size()) ? words[pc] : ins_end());
+  endtask
+
+  task automatic wait_done_or_halted(longint unsigned budget);
+    longint unsigned limit = cycle + budget;
+    while (done !== 1'b1 && halted !== 1'b1) begin
+      @(posedge clk);
+      if (cycle > limit) begin
+        error("controller neither done nor halted");
+        return;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks on the op stream
+  // ---------------------------------------------------------------------------
+  task automatic check_ops(int macro, pin_op_t expected[$], int first = 0);
+    int count = cells[macro].op_log.size() - first;
+    if (count != expected.size())
+      error($sformatf("macro %0d: %0d ops at the pins, %0d predicted", macro, count, expected.size()
+            ));
+    for (int i = 0; i < count && i < expected.size(); i++) begin
+      zmb_flash_op op = cells[macro].op_log[first+i];
+      bit same = op.kind == expected[i].kind && op.addr == expected[i].addr;
+      if (op.kind == FLASH_READ) same &= op.margin == expected[i].margin;
+      if (op.kind == FLASH_PROGRAM) same &= op.data == expected[i].data && !op.aborted;
+      if (!same) begin
+        error($sformatf(
+              "macro %0d op %0d: %s at %05h margin %0d data %018h, predicted %s at %05h margin %0d data %018h",
+              macro,
+              i,
+              kind_name(
+                  op.kind
+              ),
+              op.addr,
+              op.margin,
+              op.data,
+              kind_name(
+                  expected[i].kind
+              ),
+              expected[i].addr,
+              expected[i].margin,
+              expected[i].data
+              ));
+        break;
+      end
+    end
+  endtask
+
+  function automatic bit [31:0] err_word(addr_t addr, int macro, int op_index, fail_type_e kind,
+                                         int pulses);
+    return {1'b1, 3'd0, 4'(pulses), 3'(kind), 2'(op_index), 2'(macro), addr};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test: ROM program with one fault per macro
+  // ---------------------------------------------------------------------------
+  task automatic test_rom_faults();
+    zmb_flash_fault        faults        [N_MACROS];
+    int                    mask;
+    bit                    fail_expected;
+    bit             [31:0] status;
+    bit             [31:0] word;
+    bit             [31:0] overflow;
+
+    if (!$value$plusargs("FAULT_MASK=%d", mask)) mask = 'hF;
+    cycle_limit = cycle + 14_000_000;
+    prepare(1'b1);
+
+    faults[0]             = new(FAULT_SA);
+    faults[0].victim_addr = 17'h25;
+    faults[0].victim_bit  = 7;
+    faults[0].stuck_value = 1'b0;
+    faults[1]             = new(FAULT_SA);
+    faults[1].victim_addr = 17'h4A;
+    faults[1].victim_bit  = 70;
+    faults[1].stuck_value = 1'b1;
+    faults[2]             = new(FAULT_OE);
+    faults[2].victim_addr = 17'h13;
+    faults[2].victim_bit  = 33;
+    faults[2].floor       = -10;
+    faults[3]             = new(FAULT_RD);
+    faults[3].victim_addr = 17'h66;
+    faults[3].victim_bit  = 12;
+    faults[3].amount      = 12;
+    fail_expected         = 1'b0;
+    for (int m = 0; m < N_MACROS; m++)
+      if (mask[m]) begin
+        cells[m].add_fault(faults[m]);
+        if (faults[m].kind != FAULT_OE) fail_expected = 1'b1;
+        $display("macro %0d: %s", m, faults[m].to_string());
+      end
+
+    sys_command(SYS_START, 0, 0, 32'd0);
+    wait_done_or_halted(12_000_000);
+    check(done === 1'b1 && halted === 1'b0, "ROM program did not end done");
+    check(fail === fail_expected, $sformatf("o_fail %b, expected %b", fail, fail_expected));
+    sys_status(status);
+    check(status[SYS_DONE] && !status[SYS_BUSY] && status[SYS_FAIL] == fail_expected, $sformatf(
+          "system STATUS %08h", status));
+
+    for (int m = 0; m < N_MACROS; m++) begin
+      int count;
+      bit found = 1'b0;
+      wrapper_read(m, REG_STATUS, status);
+      wrapper_read(m, REG_OVERFLOW, overflow);
+      count = int'(status[STATUS_LOG_COUNT+:5]);
+      $display("wrapper %0d: STATUS %08h, %0d logged, %0d counted", m, status, count,
+               overflow[23:0]);
+      check(status[STATUS_FINISH] && !status[STATUS_BUSY] && status[STATUS_END_CODE+:4] == END_OK,
+            $sformatf("wrapper %0d: STATUS %08h after the ROM program", m, status));
+      wrapper_read(m, REG_ELEMENT, word);
+      check(word[31:24] == 8'd26, $sformatf("wrapper %0d: last element %08h", m, word));
+      if (!mask[m]) begin
+        check(count == 0 && overflow[23:0] == 0, $sformatf(
+              "fault-free wrapper %0d logged records", m));
+        wrapper_read(m, REG_ERR_ADDR, word);
+        check(!word[31], $sformatf("fault-free wrapper %0d: ERR valid", m));
+        continue;
+      end
+      check(count > 0, $sformatf("wrapper %0d: fault not logged", m));
+      wrapper_read(m, REG_ERR_ADDR, word);
+      check(word[31] && word[18:17] == 2'(m), $sformatf("wrapper %0d: ERR_ADDR %08h", m, word));
+      for (int i = 0; i < count; i++) begin
+        wrapper_read(m, REG_LOG_ADDR, word);
+        check(word[31] && word[18:17] == 2'(m), $sformatf(
+              "wrapper %0d: record %0d LOG_ADDR %08h names another macro", m, i, word));
+        if (addr_t'(word[16:0]) == faults[m].victim_addr) found = 1'b1;
+        wrapper_control(m, 1 << CONTROL_LOG_POP);
+      end
+      wrapper_read(m, REG_LOG_ADDR, word);
+      check(word == 0, $sformatf("wrapper %0d: log not empty after %0d pops", m, count));
+      check(found, $sformatf("wrapper %0d: no record at the victim %05h", m, faults[m].victim_addr
+            ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: RAM program with every control instruction
+  // ---------------------------------------------------------------------------
+  task automatic test_ram_program();
+    bit       [31:0] words          [       $];
+    pin_op_t         expected       [N_MACROS] [$];
+    element_t        erase_sectors;
+    element_t        program_d3;
+    element_t        read_ones_lfsr;
+    element_t        read_ones;
+    element_t        skipped_a;
+    element_t        skipped_b;
+    bit       [31:0] status;
+
+    cycle_limit = cycle + 400_000;
+    prepare(1'b0);
+
+    erase_sectors = erase_element(1'b0, 1);
+    program_d3 = element(1'b0, 2, OP_READ1, OP_PROGRAM, 3'd0, 3, 1'b0, COUNT_GRAY, 1'b1, 1'b0, 2);
+    read_ones_lfsr = element(1'b1, 1, OP_READ1, 3'd0, 3'd0, 0, 1'b0, COUNT_LFSR, 1'b0, 1'b0, 3);
+    read_ones = element(1'b0, 1, OP_READ1, 3'd0, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 4);
+    skipped_a = erase_element(1'b1, 9);
+    skipped_b = erase_element(1'b1, 10);
+
+    config_words(words, 'hF, 1'b0, SECTORS, PROG_WIDTH, ERASE_WIDTH);  // 0..9
+    add_element(words, erase_sectors);  // 10
+    words.push_back(ins_select('h5));  // 12
+    add_element(words, program_d3);  // 13
+    words.push_back(ins_branch_fail(24));  // 15
+    words.push_back(ins_select('hF));  // 16
+    words.push_back(ins_load_count(1));  // 17
+    add_element(words, read_ones_lfsr);  // 18
+    words.push_back(ins_loop(18));  // 20
+    words.push_back(ins_branch_fail(25));  // 21
+    add_element(words, skipped_a);  // 22
+    words.push_back(ins_end());  // 24
+    words.push_back(ins_jump(28));  // 25
+    add_element(words, skipped_b);  // 26
+    words.push_back(ins_select('hA));  // 28
+    add_element(words, read_ones);  // 29
+    words.push_back(ins_end());  // 31
+    load_program(words);
+
+    for (int m = 0; m < N_MACROS; m++) begin
+      predict_element(erase_sectors, 0, SECTORS, expected[m]);
+      if (m % 2 == 0) predict_element(program_d3, 0, SECTORS, expected[m]);
+      predict_element(read_ones_lfsr, 0, SECTORS, expected[m]);
+      predict_element(read_ones_lfsr, 0, SECTORS, expected[m]);
+      if (m % 2 == 1) predict_element(read_ones, 0, SECTORS, expected[m]);
+    end
+
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(300_000);
+    check(done === 1'b1 && halted === 1'b0, "RAM program did not end done");
+    check(fail === 1'b1, "o_fail low after failing reads on macros 0 and 2");
+    sys_status(status);
+    check(status[SYS_DONE] && status[SYS_FAIL] && status[SYS_INCOMPLETE+:4] == 0, $sformatf(
+          "system STATUS %08h", status));
+    for (int m = 0; m < N_MACROS; m++) begin
+      check_ops(m, expected[m]);
+      wrapper_read(m, REG_STATUS, status);
+      check(status[STATUS_FINISH] && status[STATUS_ERROR] == (m % 2 == 0), $sformatf(
+            "wrapper %0d: STATUS %08h", m, status));
+      wrapper_read(m, REG_ELEMENT, status);
+      check(status == 32'((m % 2 == 0) ? read_ones_lfsr : read_ones), $sformatf(
+            "wrapper %0d: last element %08h", m, status));
+    end
+    foreach (cells[m])
+      foreach (cells[m].op_log[i])
+        if (cells[m].op_log[i].kind == FLASH_PROGRAM)
+          check(cells[m].op_log[i].pulse_cycles == PROG_WIDTH, $sformatf(
+                "macro %0d: program pulse of %0d cycles", m, cells[m].op_log[i].pulse_cycles));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: halt on one of four wrappers, then continue or abort
+  // ---------------------------------------------------------------------------
+  localparam addr_t HALT_VICTIM = 17'h05;
+  localparam int HALT_BIT = 9;
+  localparam int HALT_WRAPPER = 2;
+
+  task automatic start_halt_program(int mask, int erase_width);
+    bit             [31:0] words [$];
+    zmb_flash_fault        fault;
+    config_words(words, mask, 1'b1, SECTORS, PROG_WIDTH, erase_width);
+    add_element(words, erase_element(1'b0, 5));
+    words.push_back(ins_end());
+    load_program(words);
+    fault             = new(FAULT_SA);
+    fault.victim_addr = HALT_VICTIM;
+    fault.victim_bit  = HALT_BIT;
+    fault.stuck_value = 1'b0;
+    cells[HALT_WRAPPER].add_fault(fault);
+    sys_command(SYS_START, 0, 1, 32'd0);
+  endtask
+
+  // ELEMENT reads at random while the wrappers run on or stay halted
+  task automatic random_element_reads(int count, element_t loaded);
+    bit [31:0] word;
+    for (int i = 0; i < count; i++) begin
+      int wrapper = $urandom_range(N_MACROS - 1);
+      bit locked = wrapper_locked[wrapper];
+      wrapper_read(wrapper, REG_ELEMENT, word);
+      check(word == 32'(loaded), $sformatf(
+            "wrapper %0d ELEMENT %08h, loaded %08h", wrapper, word, 32'(loaded)));
+      if (locked) locked_reads++;
+      repeat ($urandom_range(20)) @(negedge clk);
+    end
+  endtask
+
+  task automatic check_halted_wrapper();
+    bit [31:0] word;
+    bit [71:0] rdata = ALL_ONES & ~(72'd1 << HALT_BIT);
+    bit [31:0] err_addr = err_word(HALT_VICTIM, HALT_WRAPPER, 0, FAIL_ERASE, 8);
+    int        ops;
+
+    check(halted === 1'b1, "controller not halted");
+    sys_status(word);
+    check(word[SYS_HALTED] && word[SYS_HALTED_SET+:4] == 4'(1 << HALT_WRAPPER), $sformatf(
+          "system STATUS %08h while halted", word));
+
+    wrapper_read(HALT_WRAPPER, REG_STATUS, word);
+    check(word[STATUS_HALTED] && word[STATUS_BUSY] && !word[STATUS_FINISH] && word[STATUS_ERROR],
+          $sformatf("halted wrapper STATUS %08h", word));
+    wrapper_read(HALT_WRAPPER, REG_ELEMENT, word);
+    check(word == 32'(erase_element(1'b0, 5)), $sformatf("halted wrapper ELEMENT %08h", word));
+    wrapper_read(HALT_WRAPPER, REG_ERR_ADDR, word);
+    check(word == err_addr, $sformatf("ERR_ADDR %08h, expected %08h", word, err_addr));
+    wrapper_read(HALT_WRAPPER, REG_ERR_DATA0, word);
+    check(word == rdata[31:0], $sformatf("ERR_DATA0 %08h", word));
+    wrapper_read(HALT_WRAPPER, REG_ERR_DATA1, word);
+    check(word == rdata[63:32], $sformatf("ERR_DATA1 %08h", word));
+    wrapper_read(HALT_WRAPPER, REG_ERR_DATA2, word);
+    check(word == {16'd0, 8'd5, rdata[71:64]}, $sformatf("ERR_DATA2 %08h", word));
+    wrapper_read(HALT_WRAPPER, REG_LOG_ADDR, word);
+    check(word == err_addr, $sformatf("LOG_ADDR %08h, expected %08h", word, err_addr));
+    wrapper_read(HALT_WRAPPER, REG_LOG_DATA0, word);
+    check(word == rdata[31:0], $sformatf("LOG_DATA0 %08h", word));
+    wrapper_read(HALT_WRAPPER, REG_LOG_EXP0, word);
+    check(word == 32'hFFFF_FFFF, $sformatf("LOG_EXP0 %08h", word));
+    wrapper_read(HALT_WRAPPER, REG_LOG_EXP2, word);
+    check(word == 32'h0000_00FF, $sformatf("LOG_EXP2 %08h", word));
+
+    // the halted macro stays quiet
+    ops = cells[HALT_WRAPPER].op_log.size();
+    repeat (300) @(negedge clk);
+    check(cells[HALT_WRAPPER].op_log.size() == ops, "halted macro kept operating");
+    wrapper_read(HALT_WRAPPER, REG_STATUS, word);
+    check(word[STATUS_HALTED], "wrapper left halted by itself");
+    wrapper_read(HALT_WRAPPER, REG_ELEMENT, word);
+    check(word == 32'(erase_element(1'b0, 5)), $sformatf("halted wrapper ELEMENT %08h", word));
+  endtask
+
+  task automatic test_halt(bit abort);
+    bit    [31:0] word;
+    addr_t        last_sector = addr_t'((SECTORS - 1) << OFFSET_BITS);
+    bit           last_erased;
+    bit           rsp_error;
+    bit           okay;
+    bit    [71:0] data;
+    int           latency;
+    bit           locked_window;
+
+    cycle_limit = cycle + 400_000;
+    prepare(1'b0);
+    start_halt_program('hF, ERASE_WIDTH);
+    wait_done_or_halted(100_000);
+    locked_reads = 0;
+    random_element_reads(8, erase_element(1'b0, 5));
+    $display("%0d of 8 ELEMENT reads found the wrapper locked", locked_reads);
+    check_halted_wrapper();
+
+    // spare sectors of the halted macro stay closed to functional reads
+    ahb_read(HALT_WRAPPER, HALT_VICTIM + 1, 1'b0, okay, data, latency, locked_window);
+    check(!okay, "AHB read of a spare sector of the halted macro served");
+
+    // the other wrappers are reachable while the controller is halted
+    for (int m = 0; m < N_MACROS; m++)
+      if (m != HALT_WRAPPER) begin
+        wrapper_read(m, REG_ELEMENT, word);
+        check(word == 32'(erase_element(1'b0, 5)), $sformatf("wrapper %0d ELEMENT %08h", m, word));
+      end
+
+    // a configuration write to the locked wrapper has no effect
+    sys_access(SYS_WRAPPER_WRITE, HALT_WRAPPER, REG_SIZE, 32'd1, rsp_error, word);
+    wrapper_read(HALT_WRAPPER, REG_SIZE, word);
+    check(word == SECTORS, $sformatf("locked wrapper SIZE %0d after a write", word));
+    wrapper_read(HALT_WRAPPER, REG_STATUS, word);
+    check(word[STATUS_REFUSED] && word[STATUS_HALTED], $sformatf(
+          "locked wrapper STATUS %08h after a write", word));
+    wrapper_read(HALT_WRAPPER, REG_ELEMENT, word);
+    check(word == 32'(erase_element(1'b0, 5)), $sformatf("halted wrapper ELEMENT %08h", word));
+
+    wrapper_control(HALT_WRAPPER, 1 << (abort ? CONTROL_ABORT : CONTROL_CONTINUE));
+    sys_command(SYS_RESUME, 0, 0, 32'd0);
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && halted === 1'b0, "program did not complete after RESUME");
+    check(fail === 1'b1, "o_fail low after a halted fail");
+    sys_status(word);
+    check(word[SYS_DONE] && word[SYS_FAIL] && !word[SYS_HALTED] && word[SYS_INCOMPLETE+:4] == 0,
+          $sformatf("system STATUS %08h at the end", word));
+
+    wrapper_read(HALT_WRAPPER, REG_STATUS, word);
+    check(
+        word[STATUS_FINISH] && word[STATUS_ERROR] && !word[STATUS_HALTED] &&
+          !word[STATUS_BUSY] && word[STATUS_ABORTED] == abort &&
+          word[STATUS_END_CODE+:4] == (abort ? END_ABORTED : END_OK),
+        $sformatf("wrapper %0d STATUS %08h at the end", HALT_WRAPPER, word));
+
+    // the last sector is erased after continue and untouched after abort
+    last_erased = 1'b0;
+    foreach (cells[HALT_WRAPPER].op_log[i])
+      if (cells[HALT_WRAPPER].op_log[i].kind == FLASH_ERASE &&
+        cells[HALT_WRAPPER].op_log[i].addr == last_sector)
+        last_erased = 1'b1;
+    check(last_erased == !abort, $sformatf(
+          "last sector erased %b after %s", last_erased, abort ? "abort" : "continue"));
+    for (int m = 0; m < N_MACROS; m++)
+      if (m != HALT_WRAPPER) begin
+        pin_op_t expected[$];
+        predict_element(erase_element(1'b0, 5), 0, SECTORS, expected);
+        check_ops(m, expected);
+      end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: broadcast element refused by one wrapper
+  // ---------------------------------------------------------------------------
+  task automatic test_refused_broadcast();
+    bit      [31:0] words   [$];
+    bit      [31:0] word;
+    pin_op_t        expected[$];
+
+    cycle_limit = cycle + 200_000;
+    prepare(1'b0);
+    write_spare(2, 64'h7);
+    config_words(words, 'hF, 1'b0, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+    add_element(words, erase_element(1'b0, 7));
+    words.push_back(ins_end());
+    load_program(words);
+    predict_element(erase_element(1'b0, 7), 0, SECTORS, expected);
+
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && halted === 1'b0, "controller did not end done");
+    check(fail === 1'b1, "o_fail low after a refused element");
+    sys_status(word);
+    check(word[SYS_DONE] && word[SYS_FAIL] && word[SYS_ERROR_SET+:4] == 4'b0100, $sformatf(
+          "system STATUS %08h", word));
+
+    for (int m = 0; m < N_MACROS; m++) begin
+      wrapper_read(m, REG_STATUS, word);
+      if (m == 2) begin
+        check(
+            word[STATUS_FINISH] && word[STATUS_ERROR] && !word[STATUS_BUSY] &&
+              word[STATUS_END_CODE+:4] == END_NOT_SPARE,
+            $sformatf("refusing wrapper STATUS %08h", word));
+        check(cells[m].op_log.size() == 0, $sformatf(
+              "refusing macro: %0d ops at the pins", cells[m].op_log.size()));
+      end else begin
+        check(word[STATUS_FINISH] && !word[STATUS_ERROR] && word[STATUS_END_CODE+:4] == END_OK,
+              $sformatf("wrapper %0d STATUS %08h", m, word));
+        check_ops(m, expected);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: link reset of one wrapper mid-element
+  // ---------------------------------------------------------------------------
+  localparam int RESET_WRAPPER = 1;
+
+  // Address phase in the first cycle with the wrapper out of its link reset
+  task automatic read_after_link_reset(int wrapper, addr_t word);
+    do @(negedge clk); while (wrapper_rst_live[wrapper] !== 1'b0);
+    do @(negedge clk); while (wrapper_rst_live[wrapper] !== 1'b1);
+    ahb_checked_read(wrapper, word, 1'b1);
+  endtask
+
+  task automatic test_link_reset();
+    bit          [31:0] words      [$];
+    bit          [31:0] word;
+    pin_op_t            expected   [$];
+    element_t           program_d0;
+    int                 rises;
+    bit                 prog_seen;
+    int                 cut;
+    zmb_flash_op        op;
+
+    cycle_limit = cycle + 400_000;
+    prepare(1'b0);
+    cells[RESET_WRAPPER].set_widths(64, SOFT_WIDTH, ERASE_WIDTH * (ERASE_PRESCALE + 1));
+    for (int m = 0; m < N_MACROS; m++)
+      if (m != RESET_WRAPPER)
+        cells[m].set_widths(64, SOFT_WIDTH, ERASE_WIDTH * (ERASE_PRESCALE + 1));
+    program_d0 = element(1'b0, 2, OP_READ1, OP_PROGRAM, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 2);
+    config_words(words, 'hF, 1'b0, SECTORS, 64, ERASE_WIDTH);
+    add_element(words, erase_element(1'b0, 1));
+    add_element(words, program_d0);
+    words.push_back(ins_end());
+    load_program(words);
+    predict_element(erase_element(1'b0, 1), 0, SECTORS, expected);
+    predict_element(program_d0, 0, SECTORS, expected);
+
+    sys_command(SYS_START, 0, 1, 32'd0);
+    rises = 0;
+    prog_seen = 1'b0;
+    while (rises < 3) begin
+      @(posedge clk);
+      if (flash_prog[RESET_WRAPPER] && !prog_seen) rises++;
+      prog_seen = flash_prog[RESET_WRAPPER];
+    end
+    repeat (20) @(negedge clk);
+    check(flash_prog[RESET_WRAPPER] === 1'b1, "not in a program pulse at the link reset");
+    cut = cells[RESET_WRAPPER].op_log.size();
+
+    fork
+      sys_command(SYS_LINK_RESET, RESET_WRAPPER, 0, 32'd0);
+      read_after_link_reset(RESET_WRAPPER, addr_t'(((SECTORS - 1) << OFFSET_BITS) | 5));
+    join
+
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && halted === 1'b0, "controller did not end done after a link reset");
+    check(fail === 1'b1, "o_fail low after a link reset");
+    sys_status(word);
+    check(word[SYS_DONE] && word[SYS_FAIL] && word[SYS_INCOMPLETE+:4] == 4'(1 << RESET_WRAPPER),
+          $sformatf("system STATUS %08h after a link reset", word));
+
+    // the cut pulse, then only the functional read
+    cells[RESET_WRAPPER].close_pending();
+    check(cells[RESET_WRAPPER].op_log.size() == cut + 2, $sformatf(
+          "reset macro: %0d ops after the link reset", cells[RESET_WRAPPER].op_log.size() - cut));
+    for (int i = cut; i < cells[RESET_WRAPPER].op_log.size(); i++) begin
+      op = cells[RESET_WRAPPER].op_log[i];
+      check(
+          (op.kind == FLASH_PROGRAM && op.aborted && op.pulse_cycles < 64) ||
+            (op.kind == FLASH_READ && op.margin == MARGIN_NORMAL &&
+             op.addr == addr_t'(((SECTORS - 1) << OFFSET_BITS) | 5)),
+          $sformatf("reset macro: op after the link reset %s", op.to_string()));
+    end
+    for (int m = 0; m < N_MACROS; m++) if (m != RESET_WRAPPER) check_ops(m, expected);
+
+    wrapper_read(RESET_WRAPPER, REG_STATUS, word);
+    check(!word[STATUS_FINISH] && !word[STATUS_BUSY] && !word[STATUS_ERROR], $sformatf(
+          "reset wrapper STATUS %08h", word));
+    wrapper_read(RESET_WRAPPER, REG_PROG_WIDTH, word);
+    check(word == PROG_WIDTH_RESET, $sformatf("reset wrapper PROG_WIDTH %08h", word));
+
+    // idle link reset with a write queued behind it
+    sys_command(SYS_WRAPPER_WRITE, RESET_WRAPPER, REG_SIZE, 32'd3);
+    sys_command(SYS_LINK_RESET, RESET_WRAPPER, 0, 32'd0);
+    sys_command(SYS_WRAPPER_WRITE, RESET_WRAPPER, REG_SIZE, 32'd2);
+    wrapper_read(RESET_WRAPPER, REG_SIZE, word);
+    check(word == 2, $sformatf("SIZE %0d after a write behind a link reset", word));
+
+    // START clears fail and incomplete
+    sys_command(SYS_START, 0, 1, 32'd0);
+    sys_status(word);
+    check(word[SYS_BUSY] && !word[SYS_DONE] && !word[SYS_FAIL] && word[SYS_INCOMPLETE+:4] == 0,
+          $sformatf("system STATUS %08h after a new START", word));
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && fail === 1'b0, "second run did not end done and clean");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: link reset swept over the whole program
+  // ---------------------------------------------------------------------------
+  task automatic test_link_reset_sweep();
+    bit       [31:0] words      [$];
+    bit       [31:0] word;
+    pin_op_t         expected   [$];
+    element_t        program_d0;
+    int              step;
+    int              frozen;
+
+    if (!$value$plusargs("STEP=%d", step)) step = 97;
+    cycle_limit = cycle + 2_000_000;
+    program_d0 = element(1'b0, 2, OP_READ1, OP_PROGRAM, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 2);
+    config_words(words, 'hF, 1'b0, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+    add_element(words, erase_element(1'b0, 1));
+    add_element(words, program_d0);
+    words.push_back(ins_end());
+    predict_element(erase_element(1'b0, 1), 0, SECTORS, expected);
+    predict_element(program_d0, 0, SECTORS, expected);
+
+    for (int delay = 0; delay < 4000; delay += step) begin
+      prepare(1'b0);
+      load_program(words);
+      sys_command(SYS_START, 0, 1, 32'd0);
+      repeat (delay) @(negedge clk);
+      sys_command(SYS_LINK_RESET, RESET_WRAPPER, 0, 32'd0);
+      repeat (4) @(negedge clk);
+      cells[RESET_WRAPPER].close_pending();
+      frozen = cells[RESET_WRAPPER].op_log.size();
+
+      wait_done_or_halted(100_000);
+      check(done === 1'b1 && halted === 1'b0, $sformatf(
+            "link reset %0d cycles after START: controller not done", delay));
+      sys_status(word);
+      check(word[SYS_DONE] && word[SYS_FAIL] && word[SYS_INCOMPLETE+:4] == 4'(1 << RESET_WRAPPER),
+            $sformatf("link reset %0d cycles after START: system STATUS %08h", delay, word));
+      check(cells[RESET_WRAPPER].op_log.size() == frozen, $sformatf(
+            "link reset %0d cycles after START: reset macro kept operating", delay));
+      for (int m = 0; m < N_MACROS; m++) if (m != RESET_WRAPPER) check_ops(m, expected);
+      if (errors != 0) break;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: block reset swept over the whole program
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_sweep();
+    bit       [31:0] words      [       $];
+    bit       [31:0] word;
+    bit              rsp_error;
+    pin_op_t         expected   [       $];
+    element_t        program_d0;
+    int              step;
+    int              first      [N_MACROS];
+
+    if (!$value$plusargs("STEP=%d", step)) step = 97;
+    cycle_limit = cycle + 4_000_000;
+    program_d0 = element(1'b0, 2, OP_READ1, OP_PROGRAM, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 2);
+    config_words(words, 'hF, 1'b0, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+    add_element(words, erase_element(1'b0, 1));
+    add_element(words, program_d0);
+    words.push_back(ins_end());
+    predict_element(erase_element(1'b0, 1), 0, SECTORS, expected);
+    predict_element(program_d0, 0, SECTORS, expected);
+
+    for (int delay = 0; delay < 4000; delay += step) begin
+      prepare(1'b0);
+      load_program(words);
+      sys_command(SYS_START, 0, 1, 32'd0);
+      repeat (delay) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      check(done === 1'b0 && fail === 1'b0 && halted === 1'b0, "level outputs high in reset");
+      rst_n = 1'b1;
+
+      // access in the first cycle out of reset
+      sys_access(SYS_STATUS, 0, 0, 32'd0, rsp_error, word);
+      check(!rsp_error && word[3:0] == 0, $sformatf(
+            "reset %0d cycles after START: STATUS %08h", delay, word));
+      check_spare(0, 64'd0);
+
+      // a full run after the reset
+      foreach (cells[m]) begin
+        cells[m].close_pending();
+        first[m] = cells[m].op_log.size();
+      end
+      for (int m = 0; m < N_MACROS; m++) write_spare(m, 64'((1 << SECTORS) - 1));
+      load_program(words);
+      sys_command(SYS_START, 0, 1, 32'd0);
+      wait_done_or_halted(100_000);
+      check(done === 1'b1 && fail === 1'b0, $sformatf(
+            "reset %0d cycles after START: next run not done and clean", delay));
+      for (int m = 0; m < N_MACROS; m++) check_ops(m, expected, first[m]);
+      if (errors != 0) break;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: link reset while functional reads park an erase
+  // ---------------------------------------------------------------------------
+  task automatic read_burst(int macro, int sector, int count);
+    for (int i = 0; i < count; i++)
+      ahb_checked_read(macro, addr_t'((sector << OFFSET_BITS) | (i % SECTOR_WORDS)), 1'b1);
+  endtask
+
+  task automatic test_link_reset_parked();
+    bit [31:0] words[$];
+    bit [31:0] word;
+
+    cycle_limit = cycle + 400_000;
+    prepare(1'b0);
+    foreach (cells[m]) cells[m].set_widths(PROG_WIDTH, SOFT_WIDTH, 64 * (ERASE_PRESCALE + 1));
+    for (int m = 0; m < N_MACROS; m++) write_spare(m, 64'h7);
+    config_words(words, 'hF, 1'b0, SECTORS - 1, PROG_WIDTH, 64);
+    add_element(words, erase_element(1'b0, 1));
+    words.push_back(ins_end());
+    load_program(words);
+
+    sys_command(SYS_START, 0, 1, 32'd0);
+    while (flash_erase[RESET_WRAPPER] !== 1'b1) @(posedge clk);
+    repeat (20) @(negedge clk);
+
+    // back-to-back reads keep the port on the macro across the link reset
+    fork
+      read_burst(RESET_WRAPPER, SECTORS - 1, 40);
+      begin
+        while (!(flash_suspend[RESET_WRAPPER] && flash_read[RESET_WRAPPER])) @(negedge clk);
+        $display("cycle %0d: LINK_RESET %0d requested with the erase parked", cycle, RESET_WRAPPER);
+        sys_command(SYS_LINK_RESET, RESET_WRAPPER, 0, 32'd0);
+      end
+    join
+
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && halted === 1'b0, "controller did not end done after a link reset");
+    sys_status(word);
+    check(word[SYS_DONE] && word[SYS_FAIL] && word[SYS_INCOMPLETE+:4] == 4'(1 << RESET_WRAPPER),
+          $sformatf("system STATUS %08h after a link reset", word));
+    repeat (20) @(negedge clk);
+    check(
+        !flash_erase[RESET_WRAPPER] && !flash_suspend[RESET_WRAPPER] && !flash_busy[RESET_WRAPPER],
+        "reset macro left with erase, suspend or busy high");
+    $display("cycle %0d: reads of sector 0 after the link reset", cycle);
+    read_burst(RESET_WRAPPER, 0, 4);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: busy stuck high on one macro
+  // ---------------------------------------------------------------------------
+  task automatic test_stuck_busy();
+    bit              [31:0] words      [$];
+    bit              [31:0] word;
+    pin_op_t                expected   [$];
+    pin_op_t                stuck      [$];
+    longint unsigned        prog_fall;
+    element_t               program_d0;
+
+    cycle_limit = cycle + 400_000;
+    prepare(1'b0);
+    program_d0 = element(1'b0, 2, OP_READ1, OP_PROGRAM, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 2);
+    config_words(words, 'hF, 1'b0, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+    add_element(words, erase_element(1'b0, 1));
+    add_element(words, program_d0);
+    words.push_back(ins_end());
+    load_program(words);
+    predict_element(erase_element(1'b0, 1), 0, SECTORS, expected);
+    stuck = expected;
+    predict_element(program_d0, 0, SECTORS, expected);
+    stuck.push_back(pin_op(FLASH_READ, '0, ALL_ONES, MARGIN_NORMAL));
+    stuck.push_back(pin_op(FLASH_PROGRAM, '0, '0, MARGIN_NORMAL));
+    cells[3].stuck_busy_after_program = 1'b1;
+
+    sys_command(SYS_START, 0, 1, 32'd0);
+    while (!flash_prog[3]) @(posedge clk);
+    while (flash_prog[3]) @(posedge clk);
+    prog_fall = cycle;
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && halted === 1'b0, "controller did not end done with busy stuck");
+    check(fail === 1'b1, "o_fail low after a timeout");
+    sys_status(word);
+    check(word[SYS_DONE] && word[SYS_FAIL] && word[SYS_INCOMPLETE+:4] == 0, $sformatf(
+          "system STATUS %08h", word));
+
+    wrapper_read(3, REG_STATUS, word);
+    check(
+        word[STATUS_FINISH] && word[STATUS_ERROR] && word[STATUS_TIMEOUT] &&
+          word[STATUS_END_CODE+:4] == END_TIMEOUT && word[STATUS_LOG_COUNT+:5] == 1,
+        $sformatf("stuck wrapper STATUS %08h", word));
+    wrapper_read(3, REG_ERR_ADDR, word);
+    check(word == err_word('0, 3, 1, FAIL_TIMEOUT, 0) || word == err_word('0, 3, 1, FAIL_TIMEOUT, 1
+          ), $sformatf("stuck wrapper ERR_ADDR %08h", word));
+    check_ops(3, stuck);
+    for (int m = 0; m < 3; m++) check_ops(m, expected);
+    $display("stuck macro: program pulse fell at %0d, finish rose at %0d", prog_fall,
+             finish_cycle[3]);
+    check(finish_cycle[3] > prog_fall && finish_cycle[3] <= prog_fall + WATCHDOG_LIMIT + 24,
+          "stuck wrapper did not finish right after its watchdog");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: spare map writes against the lock
+  // ---------------------------------------------------------------------------
+  task automatic check_spare(int wrapper, bit [63:0] map);
+    bit [31:0] word;
+    sys_ok(SYS_READ_SPARE, wrapper, 0, 32'd0, word);
+    check(word == map[31:0], $sformatf("wrapper %0d spare lo %08h", wrapper, word));
+    sys_ok(SYS_READ_SPARE, wrapper, 1, 32'd0, word);
+    check(word == map[63:32], $sformatf("wrapper %0d spare hi %08h", wrapper, word));
+  endtask
+
+  task automatic test_spare_lock();
+    bit [31:0] word;
+
+    cycle_limit = cycle + 400_000;
+    prepare(1'b0);
+    foreach (cells[m]) cells[m].set_widths(PROG_WIDTH, SOFT_WIDTH, 64 * (ERASE_PRESCALE + 1));
+    start_halt_program('h7, 64);
+
+    // running and locked
+    while (flash_erase[0] !== 1'b1) @(posedge clk);
+    sys_refused(SYS_WRITE_SPARE, 0, 0, 32'h3, "spare write to a running wrapper");
+    sys_refused(SYS_WRITE_SPARE, 0, 1, 32'h1, "spare write to a running wrapper");
+    check(flash_erase[0] === 1'b1, "erase pulse ended before the spare writes");
+    check_spare(0, 64'hF);
+
+    // unselected and unlocked
+    sys_command(SYS_WRITE_SPARE, 3, 0, 32'h5);
+    sys_command(SYS_WRITE_SPARE, 3, 1, 32'h80);
+    check_spare(3, 64'h80_0000_0005);
+
+    // halted
+    wait_done_or_halted(100_000);
+    check(halted === 1'b1, "wrapper 2 did not halt");
+    sys_refused(SYS_WRITE_SPARE, HALT_WRAPPER, 0, 32'h1, "spare write to a halted wrapper");
+    sys_refused(SYS_WRITE_SPARE, HALT_WRAPPER, 1, 32'h1, "spare write to a halted wrapper");
+    check_spare(HALT_WRAPPER, 64'hF);
+
+    wrapper_control(HALT_WRAPPER, 1 << CONTROL_CONTINUE);
+    sys_command(SYS_RESUME, 0, 0, 32'd0);
+    wait_done_or_halted(100_000);
+    check(done === 1'b1, "program did not complete");
+    write_spare(HALT_WRAPPER, 64'h3);
+    check_spare(HALT_WRAPPER, 64'h3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: functional reads during the ROM program and a RAM program
+  // ---------------------------------------------------------------------------
+  task automatic test_ahb_traffic();
+    bit       [31:0] words      [$];
+    element_t        program_d0;
+    bit              pass;
+
+    cycle_limit = cycle + 4_000_000;
+    prepare(1'b1);
+    traffic_on = 1'b1;
+    fork
+      ahb_traffic(-1);
+    join_none
+    sys_command(SYS_START, 0, 0, 32'd0);
+    wait_done_or_halted(3_000_000);
+    check(done === 1'b1 && fail === 1'b0, "ROM program under traffic did not end done and clean");
+    traffic_on = 1'b0;
+    wait fork;
+    $display("ROM program: %0d AHB reads, %0d ERROR", ahb_reads, ahb_errors);
+
+    // sector 3 stays out of the test, so reads there are served mid-pulse
+    prepare(1'b0);
+    foreach (cells[m]) cells[m].set_widths(64, SOFT_WIDTH, 32 * (ERASE_PRESCALE + 1));
+    for (int m = 0; m < N_MACROS; m++) write_spare(m, 64'h7);
+    program_d0 = element(1'b0, 2, OP_READ1, OP_PROGRAM, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 2);
+    config_words(words, 'hF, 1'b0, SECTORS - 1, 64, 32);
+    add_element(words, erase_element(1'b0, 1));
+    add_element(words, program_d0);
+    add_element(words, element(1'b1, 1, OP_READ0, 3'd0, 3'd0, 0, 1'b0, COUNT_GRAY, 1'b0, 1'b0, 3));
+    words.push_back(ins_end());
+    load_program(words);
+    traffic_on = 1'b1;
+    fork
+      ahb_traffic(SECTORS - 1);
+    join_none
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(1_000_000);
+    check(done === 1'b1 && fail === 1'b0, "RAM program under traffic did not end done and clean");
+    traffic_on = 1'b0;
+    wait fork;
+    foreach (cells[m])
+      foreach (cells[m].op_log[i])
+        if (cells[m].op_log[i].kind == FLASH_PROGRAM)
+          check(cells[m].op_log[i].pulse_cycles == 64 && !cells[m].op_log[i].aborted, $sformatf(
+                "macro %0d: program pulse of %0d cycles", m, cells[m].op_log[i].pulse_cycles));
+
+    pass = worst_latency <= L_IDLE + 4;
+    $display("AHB reads %0d, ERROR responses %0d, %0d served to macros under test", ahb_reads,
+             ahb_errors, ahb_served_locked);
+    check(ahb_served_locked > 0, "no read was served to a macro under test");
+    $display("TARGET dedicated_read_latency worst=%0d l_idle=%0d limit=%0d %s", worst_latency,
+             L_IDLE, L_IDLE + 4, pass ? "PASS" : "FAIL");
+    check(pass, "functional read latency over L_idle + 4");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: system port commands, errors and resets
+  // ---------------------------------------------------------------------------
+  task automatic test_system_port();
+    bit              [31:0] words     [       $];
+    bit              [31:0] word;
+    bit                     rsp_error;
+    pin_op_t                expected  [N_MACROS] [$];
+    element_t               read_ones;
+    longint unsigned        rise;
+    longint unsigned        accept;
+
+    cycle_limit = cycle + 600_000;
+    foreach (cells[m])
+      cells[m].set_widths(PROG_WIDTH, SOFT_WIDTH, ERASE_WIDTH * (ERASE_PRESCALE + 1));
+
+    // command held through reset, accepted once reset ends
+    @(negedge clk);
+    rst_n       = 1'b0;
+    sys_valid   = 1'b1;
+    sys_cmd     = SYS_STATUS;
+    sys_wrapper = 2'd0;
+    sys_addr    = 8'd0;
+    sys_wdata   = 32'd0;
+    repeat (5) @(negedge clk);
+    check(sys_accepted == sys_responses, "command accepted in reset");
+    rst_n = 1'b1;
+    rise  = cycle;
+    do @(posedge clk); while (sys_ready !== 1'b1 && cycle < rise + 32);
+    accept = cycle;
+    check(sys_ready === 1'b1, "system port not ready after reset");
+    #1;
+    sys_valid = 1'b0;
+    while (sys_rsp_valid !== 1'b1) @(posedge clk);
+    check(!sys_rsp_error && sys_rdata[3:0] == 0, $sformatf(
+          "STATUS after reset: error %b data %08h", sys_rsp_error, sys_rdata));
+    $display("first command after reset accepted %0d cycles after i_rst_n rose", accept - rise);
+    @(negedge clk);
+
+    // idle commands
+    sys_status(word);
+    check(word[3:0] == 0 && word[11:4] == 0, $sformatf("idle STATUS %08h", word));
+    check_spare(1, 64'd0);
+    write_spare(1, 64'hA5A5_0000_0000_0003);
+    check_spare(1, 64'hA5A5_0000_0000_0003);
+    check_spare(0, 64'd0);
+    sys_refused(SYS_RESUME, 0, 0, 32'd0, "RESUME while idle");
+    sys_command(SYS_WRAPPER_WRITE, 1, REG_SIZE, 32'd3);
+    wrapper_read(1, REG_SIZE, word);
+    check(word == 3, $sformatf("wrapper 1 SIZE %0d", word));
+    wrapper_read(0, REG_SIZE, word);
+    check(word == 1, $sformatf("wrapper 0 SIZE %0d", word));
+    sys_command(SYS_WRAPPER_CONTROL, 1, 0, 32'h3F);
+    sys_command(SYS_LINK_RESET, 1, 0, 32'd0);
+    wrapper_read(1, REG_SIZE, word);
+    check(word == 1, $sformatf("wrapper 1 SIZE %0d after a link reset", word));
+
+    // program with commands refused while it runs
+    prepare(1'b0);
+    read_ones = element(1'b0, 1, OP_READ1, 3'd0, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 2);
+    config_words(words, 'hF, 1'b0, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+    add_element(words, erase_element(1'b0, 1));
+    add_element(words, read_ones);
+    words.push_back(ins_end());
+    load_program(words);
+    for (int m = 0; m < N_MACROS; m++) begin
+      predict_element(erase_element(1'b0, 1), 0, SECTORS, expected[m]);
+      predict_element(read_ones, 0, SECTORS, expected[m]);
+    end
+    sys_command(SYS_START, 0, 1, 32'd0);
+    sys_status(word);
+    check(word[SYS_BUSY] && !word[SYS_DONE], $sformatf("STATUS %08h while running", word));
+    sys_refused(SYS_LOAD_RAM, 0, 13, 32'(erase_element(1'b1, 9)), "LOAD_RAM while running");
+    sys_refused(SYS_START, 0, 1, 32'd0, "START while running");
+    sys_refused(SYS_RESUME, 0, 0, 32'd0, "RESUME while running");
+    sys_refused(SYS_WRAPPER_READ, 0, REG_STATUS, 32'd0, "WRAPPER_READ while running");
+    sys_refused(SYS_WRAPPER_WRITE, 0, REG_SIZE, 32'd2, "WRAPPER_WRITE while running");
+    sys_refused(SYS_WRAPPER_CONTROL, 0, 0, 32'h2, "WRAPPER_CONTROL while running");
+    check_spare(2, 64'hF);
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && fail === 1'b0, "program did not end done and clean");
+    for (int m = 0; m < N_MACROS; m++) begin
+      check_ops(m, expected[m]);
+      wrapper_read(m, REG_SIZE, word);
+      check(word == SECTORS, $sformatf("wrapper %0d SIZE %0d", m, word));
+    end
+
+    // an illegal instruction ends with fail, and START clears done and fail
+    load_program('{ins_select('hF), 32'hF000_0000});
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(10_000);
+    check(done === 1'b1 && fail === 1'b1, "illegal instruction did not end with fail");
+    load_program(words);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    sys_status(word);
+    check(word[SYS_BUSY] && !word[SYS_DONE] && !word[SYS_FAIL], $sformatf(
+          "STATUS %08h after START", word));
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && fail === 1'b0, "second program did not end done and clean");
+
+    // reset in mid-program
+    write_spare(0, 64'hF);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    while (flash_erase[0] !== 1'b1) @(posedge clk);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (6) @(negedge clk);
+    check(done === 1'b0 && fail === 1'b0 && halted === 1'b0, "level outputs set in reset");
+    rst_n = 1'b1;
+    sys_access(SYS_STATUS, 0, 0, 32'd0, rsp_error, word);
+    check(!rsp_error && word[3:0] == 0, $sformatf("STATUS %08h after a mid-program reset", word));
+    check_spare(0, 64'd0);
+    cells[0].close_pending();
+    check(cells[0].op_log[cells[0].op_log.size()-1].aborted,
+          "erase cut by the reset not logged as aborted");
+    wrapper_read(0, REG_STATUS, word);
+    check(word == 0, $sformatf("wrapper 0 STATUS %08h after reset", word));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    string test;
+
+    errors            = 0;
+    sys_accepted      = 0;
+    sys_responses     = 0;
+    worst_latency     = 0;
+    ahb_reads         = 0;
+    ahb_errors        = 0;
+    ahb_served_locked = 0;
+    traffic_on        = 1'b0;
+    cycle_limit       = 1_000_000;
+    rst_n             = 1'b0;
+    sys_valid         = 1'b0;
+    sys_cmd           = '0;
+    sys_wrapper       = '0;
+    sys_addr          = '0;
+    sys_wdata         = '0;
+    hsel              = 1'b0;
+    haddr             = '0;
+    htrans            = 2'b00;
+    hwrite            = 1'b0;
+    probe_errors      = 0;
+    foreach (spare[m]) spare[m] = '0;
+    #1;
+    foreach (cells[m]) cells[m] = flash_macros[m];
+
+    if (!$value$plusargs("TEST=%s", test)) test = "rom_faults";
+    case (test)
+      "rom_faults":        test_rom_faults();
+      "ram_program":       test_ram_program();
+      "halt_continue":     test_halt(1'b0);
+      "halt_abort":        test_halt(1'b1);
+      "refused_broadcast": test_refused_broadcast();
+      "link_reset":        test_link_reset();
+      "link_reset_parked": test_link_reset_parked();
+      "link_reset_sweep":  test_link_reset_sweep();
+      "reset_sweep":       test_reset_sweep();
+      "stuck_busy":        test_stuck_busy();
+      "spare_lock":        test_spare_lock();
+      "ahb_traffic":       test_ahb_traffic();
+      "system_port":       test_system_port();
+      default:             error($sformatf("unknown test %s", test));
+    endcase
+
+    repeat (4) @(negedge clk);
+    check(sys_accepted == sys_responses, $sformatf(
+          "%0d system commands accepted, %0d responses", sys_accepted, sys_responses));
+    foreach (cells[m])
+    check(cells[m].protocol_errors == 0, $sformatf(
+          "macro %0d: %0d protocol violations", m, cells[m].protocol_errors));
+    check(probe_errors == 0, $sformatf("%0d WIR lock violations", probe_errors));
+    $display("WIR reads while locked: %0d", locked_element_reads);
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
