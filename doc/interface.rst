@@ -353,6 +353,9 @@ Code Fail type            Cause
 5    TIMEOUT              Busy watchdog expired
 ==== ==================== ========================================================
 
+Pulses is 0 in READ, OVER_ERASE_REPAIRED and TIMEOUT records. A TIMEOUT
+record carries the address and expected word of its op and read data 0.
+
 5.2 Fail log, overflow and ERR
 ------------------------------
 
@@ -794,8 +797,8 @@ Opcode Name        Fields                       Action
 5      LOOP        [5:0] target                 When the counter is not 0, decrements it and
                                                 jumps to the target
 6      JUMP        [5:0] target                 Jumps to the target
-7      BRANCH_FAIL [5:0] target                 Jumps when a wrapper's error line was high at
-                                                the end of the last ELEMENT
+7      BRANCH_FAIL [5:0] target                 Jumps when the error line of a wrapper selected
+                                                for the last ELEMENT was high at its end
 others                                          Illegal: the program ends with fail
 ====== =========== ============================ ================================================
 
@@ -809,7 +812,8 @@ resumes the wait with RESUME. No instruction writes a spare map.
 ----------------
 
 A command is accepted when valid and ready are high, and gets exactly one
-response. Ready is low while ``i_rst_n`` is low. The commands are listed
+response. Ready is low while ``i_rst_n`` is low and can be high from the
+first cycle after it rises. The commands are listed
 below. Wrapper accesses are allowed only while the controller is idle, done
 or halted.
 
@@ -829,6 +833,7 @@ Cmd Name            Action                                                 Refus
 7   WRAPPER_WRITE   Writes wrapper register addr[5:0]                      As WRAPPER_READ
 8   WRAPPER_CONTROL Sends wdata[5:0] as CONTROL actions (read address 0)   As WRAPPER_READ
 9   LINK_RESET      Resets the wrapper's link for 3 cycles                 Never
+10  (reserved)      None                                                   Always, codes 10 to 15
 === =============== ====================================================== ==========================================
 
 The status word has the fields below.
