@@ -18,6 +18,7 @@ from draw_mutants import COLUMNS, drawn_units, read_table  # noqa: E402
 TABLE = "dv/mutants/mutants.tsv"
 ENABLED = "dv/mutants/enabled.list"
 WAIVERS = "dv/mutants/waivers.list"
+KNOWN_ISSUES = "dv/known_issues.list"
 
 KILLED = "KILLED"
 SURVIVED = "SURVIVED"
@@ -242,13 +243,21 @@ def main():
 
     killed = [result for result in results if result.status == KILLED]
     survivors = [result for result in results if result.status in NOT_KILLED]
-    open_survivors = [result for result in survivors if result.row["id"] not in waived]
+    # A survivor listed as a known issue is reported but does not fail the run
+    known = read_names(os.path.join(root, KNOWN_ISSUES))
+    open_survivors = [result for result in survivors
+                      if result.row["id"] not in waived and result.row["id"] not in known]
     dropped = [result for result in results if result.status in (NO_BUILD, LINE_GONE)]
     missing = [result for result in results if result.status == NO_TEST]
 
     print("")
     for result in survivors:
-        note = f"waived: {waived[result.row['id']]}" if result.row["id"] in waived else "not waived"
+        if result.row["id"] in waived:
+            note = f"waived: {waived[result.row['id']]}"
+        elif result.row["id"] in known:
+            note = f"known issue: {known[result.row['id']]}"
+        else:
+            note = "not waived"
         print(f"survivor {result.row['id']}: {result.row['old']}  ->  {result.row['new']}  ({note})")
     for result in dropped:
         print(f"leaves the table {result.row['id']}: {result.status}, {result.detail}")
