@@ -12,9 +12,7 @@ Zarautz-MBIST design review
 
 The plan was reviewed before design work by readers who had no part in it.
 Each row below is a case that they worked through the plan and showed to
-fail, the fix that was made, and the test or run that covers it. A test
-named "not yet written" does not exist yet, and the row stays open until it
-does.
+fail, the fix that was made, and the test or run that covers it.
 
 The findings are listed below.
 
@@ -31,12 +29,12 @@ The findings are listed below.
      - Dedicated variant in halt mode: a wrapper halts, finish stays low, and the controller waits forever while the system port cannot reach the link
      - High
      - Per-wrapper halted line. The controller's wait ends in a halted state, the system port reads the wrapper and sends continue or abort, and RESUME returns to the wait
-     - controller_halt, controller_top_halt
+     - controller_halt, controller_top_halt, dedicated_halt_continue, dedicated_halt_abort
    * - 2
      - A refused element produces no result record, so the lock is never released and finish never rises
      - High
      - A refusal pushes one end record with its code, and finish and error rise
-     - march_decoder_refusal_* (each class), top_refusals, controller_refused (broadcast refused by one wrapper)
+     - march_decoder_refusal_* (each class), top_refusals, controller_refused, dedicated_refused_broadcast (broadcast refused by one wrapper)
    * - 3
      - In halt mode the stopping point depends on functional traffic
      - High
@@ -119,12 +117,12 @@ The cases are listed below.
      - A macro with busy stuck high hangs the command that the watchdog should end
      - High
      - Fixed. A timeout ends the command at once with end code TIMEOUT, and the next access to the macro waits for busy low
-     - top_stuck_busy, sequencer_watchdog, DEDTB_STUCK
+     - top_stuck_busy, sequencer_watchdog, dedicated_stuck_busy
    * - 2
      - A link reset during a parked erase corrupts a functional read
      - High
      - Fixed. A functional read on a parked erase drives its own copies of erase, mass erase and suspend, and after a link reset the port ends the erase itself and waits for busy low before it returns the pins
-     - func_arbiter_link_reset_read_in_flight, func_arbiter_link_reset_read_start, func_arbiter_link_reset_random, DEDTB_PARKED
+     - func_arbiter_link_reset_read_in_flight, func_arbiter_link_reset_read_start, func_arbiter_link_reset_random, dedicated_link_reset_parked
    * - 3
      - A control access that meets the end of an element overwrites a configuration register
      - High
@@ -134,12 +132,12 @@ The cases are listed below.
      - The spare map can change under a running destructive element
      - High
      - Fixed. A spare map write for a locked macro, halted included, is refused with PSLVERR or an error response
-     - top_spare_locked, controller_sys_port, DEDTB_SPARE
+     - top_spare_locked, controller_sys_port, dedicated_spare_lock
    * - 5
      - A link reset leaves the controller waiting for a command that no longer exists
      - High
      - Fixed. A link reset removes the wrapper from the selected set, ends the wait and sets incomplete and fail
-     - controller_link_reset, controller_top_link_reset, DEDTB_LINK
+     - controller_link_reset, controller_top_link_reset, dedicated_link_reset, dedicated_link_reset_sweep
    * - 6
      - Reset changes the macro address and data while high voltage is still discharging
      - Medium

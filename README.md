@@ -27,11 +27,55 @@ written in SystemVerilog for IHP SG13G2 at 64 MHz.
 
 ## Features
 
-FEATURES
+- Flash March elements of one to four ops (read-0, read-1, program, erase) with
+  up or down order, binary, Gray or LFSR address counting (the LFSR includes
+  the all-zero offset), row-fast or column-fast, over sector-aligned ranges.
+- Background generator with ceil(log2 W) + 1 patterns and their inverses for
+  any word width, 8 patterns for the 72-bit word.
+- Element check before any macro access: reserved codes, erase mixed with
+  other ops, background, macro index, range, spare sectors and 0-to-1
+  programs, with the range's content state kept between elements.
+- Program with verify on the programmed bits and re-pulse up to 15 pulses,
+  sector and mass erase with erase verify, over-erase check with soft
+  program, 16-bit pulse timers with an erase prescaler, busy watchdog.
+- 16-deep fail log with a saturating 24-bit overflow counter, ERR_ADDR and
+  ERR_DATA read as one snapshot, 16-bin program pulse histogram, halt or
+  continue on a fail.
+- Functional AHB-Lite reads that preempt a running test: a test read
+  completes, a program pulse is split and an erase suspended, and the test
+  resumes exactly where it stopped.
+- Shared variant: APB4 register block, one wrapper for up to four macros,
+  C register header in `sw/zmb_regs.h`.
+- Dedicated variant: controller with the ROM March and a 64-word instruction
+  RAM, one serial wrapper per macro, system port with valid and ready.
+- Synchronous active-low reset that ends every pulse within the macro
+  protocol, and ERROR or PSLVERR for any transfer that meets it.
 
 ## Measured results
 
-RESULTS
+Every figure below was measured by the make target named with it, on the
+small test geometry (4 sectors of 8 rows of 4 words) unless stated.
+
+| Target | Limit | Measured | Make target |
+|---|---|---|---|
+| Functional read under test (L_idle = 3) | L_idle + 4 = 7 cycles | 6 cycles worst, shared and dedicated | `make test` (top_read_latency, dedicated_ahb_traffic) |
+| Compare miss to error, ERR captured | 8 cycles | 3 cycles | `make test` (top_full_log) |
+| Read-only element | one read every T_ACC | one read every 2 cycles | `make test` (top_read_rate) |
+| ROM March run time, one macro | 1.02 x model time | 1.0030 | `make test` (campaign_rom_run_time) |
+| ROM March run time, four macros, slowest per element | 1.02 x model time | 1.0039 | `make test` (dedicated_rom_run_time) |
+| Fault detection, 2,000 single faults | 98% | 99.95% (one GPD miss) | `make test` (campaign_shared), `make campaign` |
+| Clock, full-size shared build | 64 MHz, slow corner | +0.030 ns worst setup slack, 29,914 cells, 5,943 flops, 502,830 um2 | `make synth` |
+| Clock, full-size dedicated build | 64 MHz, slow corner | +0.581 ns worst setup slack, 115,074 cells, 23,678 flops, 1,969,363 um2 | `make synth` |
+
+The synthesis figures are for the full-size builds (four macros of 131,072
+words) with the slow-corner library (1.08 V, 125 C), and the slack is the
+worse of the ideal-clock figure and synthesis's layout estimate. Layout has
+not been run.
+
+The worst functional read latency by test state at the address phase
+(`make test`, top_read_latency) is 6 cycles in a test read, a program pulse, a
+soft-program pulse, an erase pulse and a verify sweep, 5 in a recovery and
+with a parked erase, and 6 when the test is between ops ("idle" in the log).
 
 ## Known issues
 
