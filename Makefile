@@ -41,6 +41,9 @@ export SIM_CHECK_EXIT
 # Full-size synthesis, run outside CI
 include tools/synth.mk
 
+# Formal proofs of the units at small sizes
+include formal/formal.mk
+
 .PHONY: help lint test elab mutants mutants-draw clean
 
 # -----------------------------------------------------------------------------
@@ -55,6 +58,7 @@ help:
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
+	@echo "make formal        formal proofs of the units at small sizes"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
 	@echo "make campaign      full fault campaign on the dedicated build (not in CI)"
 	@echo "make clean         remove $(BUILD_DIR)/"

@@ -5,3 +5,4 @@
 `verilator_config
 
 lint_off -rule UNUSEDPARAM -file "*rtl/zmb_pkg.sv"  // package constants also serve the testbenches and the register header
+lint_off -rule VARHIDDEN -file "*rtl/zmb_flash_sequencer.sv" -match "*upper scope: '_*"  // names that Verilator itself declares for the progress assertion; project names never start with an underscore

@@ -149,4 +149,23 @@ module zmb_fail_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({store, count_up, saturate}))
   else $error("push taken more than once");
 
+  a_push_accounted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> store || count_up || saturate)
+  else $error("push neither stored nor counted");
+
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |=> count_r == LOG_COUNT_W'($past(i_push)) && overflow_r == '0 && !saturated_r)
+  else $error("clear left entries or overflow behind");
+
+  a_overflow_only_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_clear && !count_up |=> overflow_r == $past(overflow_r))
+  else $error("overflow counter moved without a fail on a full log");
+
+  a_store_at_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    store |=> entry_r[$past(write_slot)] == $past(i_record))
+  else $error("stored record not at the tail");
+
 endmodule

@@ -901,4 +901,26 @@ module zmb_flash_sequencer
                    check_r || discard_r |-> state_r == S_READ && read_r &&
                    (check_phase_r == PH_ERASE || check_phase_r == PH_OVER_ERASE));
 
+  a_no_access_after_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && busy |=> (!read_r || ($past(read_r) && !$past(access_last))) &&
+                   (!prog_r || $past(prog_r)) &&
+                   (!erase_r || suspend_r || ($past(erase_r) && !$past(suspend_r))));
+
+  a_pins_hold_after_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && busy |=> $stable({addr_r, wdata_r, margin_r}));
+
+  a_pins_hold_while_yielded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n |=> !o_yield || $stable({addr_r, margin_r}));
+
+  a_read_held_for_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && read_r && !access_last |=> read_r && $stable({addr_r, margin_r}));
+
+  a_op_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_preempt || i_abort || i_halt_mode)
+                   take_op |=> s_eventually o_op_ready);
+
 endmodule

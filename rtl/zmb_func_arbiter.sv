@@ -385,4 +385,14 @@ module zmb_func_arbiter
     // verilog_format: on
   end
 
+  for (genvar m = 0; m < N_MACROS; m++) begin : gen_formal_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && (!read_r[m] || capture) && !start_allowed[m] |=> !read_r[m])
+    else $error("zmb_func_arbiter: read on macro %0d restarted without a grant", m);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_flash[m].busy |=> $stable({o_flash[m].addr, o_flash[m].margin}))
+    else $error("zmb_func_arbiter: macro %0d address or margin moved after busy", m);
+  end
+
 endmodule

@@ -113,4 +113,16 @@ module zmb_op_queue
   ))
   else $error("zmb_op_queue: head changed while stalled");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(write_pointer_r) == (32'(read_pointer_r) + 32'(count_r)) % DEPTH)
+  else $error("zmb_op_queue: write pointer disagrees with the count");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push |=> entries_r[$past(write_pointer_r)] == $past(i_push_op))
+  else $error("zmb_op_queue: pushed entry not stored at the tail");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop |=> read_pointer_r == increment($past(read_pointer_r)))
+  else $error("zmb_op_queue: pop did not advance the head by one");
+
 endmodule
