@@ -145,3 +145,41 @@ The cover points below must each be hit by at least one test.
 18  A 72-bit background with all patterns and inverses
 19  A fail on the last address of a down element
 === ===================================================================
+
+6 Formal proofs
+===============
+
+``make formal`` proves properties of the units at small sizes with
+SymbiYosys. Every property is also a concurrent assertion at the end of its
+RTL module, so every simulation checks it too. A failed, undecided or
+timed-out job fails the target. The jobs are listed below.
+
+================== ============================================ ========================== ======================
+Job                Sizes                                        Properties                 Proof
+================== ============================================ ========================== ======================
+op_queue           DEPTH 3                                      Order, no loss or          Full (k-induction)
+                                                                duplication, no push when
+                                                                full or pop when empty
+fail_log           Package sizes (16 entries, 24-bit counter)   Every fail logged or       Full (k-induction)
+                                                                counted once, count bound,
+                                                                clear rules, order
+wrapper            1 macro, 1-bit fields, T_ACC 2, watchdog 4   WIR and configuration      Full (k-induction)
+                                                                stable while locked,
+                                                                refusal exactly when
+                                                                locked
+func_arbiter       2 macros, 1-bit fields, T_ACC 2, watchdog 4  Access only after preempt, Full (PDR)
+                                                                yield and busy low, pins
+                                                                stable after busy, one
+                                                                grant
+flash_sequencer    1-bit fields, T_ACC 2, widths up to 2        One operation outstanding, Full (PDR)
+                                                                no start or pin change
+                                                                after busy, read held for
+                                                                the access, yield means
+                                                                nothing applied
+flash_sequencer    2-word macro, widths 1                       Every op taken ends within Bounded, depth 80
+_progress                                                       48 cycles without preempt,
+                                                                abort or halt
+================== ============================================ ========================== ======================
+
+The arbiter's read latency and its watchdog are not proved. The progress
+proof is bounded and covers ops taken up to cycle 31.
