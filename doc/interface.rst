@@ -832,7 +832,7 @@ Cmd Name            Action                                                 Refus
                     read through the control WDR                           wrapper is not present
 7   WRAPPER_WRITE   Writes wrapper register addr[5:0]                      As WRAPPER_READ
 8   WRAPPER_CONTROL Sends wdata[5:0] as CONTROL actions (read address 0)   As WRAPPER_READ
-9   LINK_RESET      Resets the wrapper's link for 3 cycles                 Never
+9   LINK_RESET      Holds the wrapper's link reset low for 2 cycles        Never
 10  (reserved)      None                                                   Always, codes 10 to 15
 === =============== ====================================================== ==========================================
 

@@ -36,6 +36,9 @@ module tb_controller;
   localparam int STATUS_DONE = 1;
   localparam int STATUS_FAIL = 2;
   localparam int STATUS_HALTED = 3;
+  localparam int STATUS_INCOMPLETE = 8;
+
+  localparam int RESET_WINDOW = 3;
 
   // ---------------------------------------------------------------------------
   // Clock and DUT
@@ -176,6 +179,35 @@ module tb_controller;
     if (sys_valid && sys_ready) accepted <= accepted + 1;
     if (sys_rsp_valid) responses <= responses + 1;
     if (!rst_n && sys_ready) fail_test("system port ready during reset");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Link reset window
+  // ---------------------------------------------------------------------------
+  // The window holds the request cycle and the cycles after it in which the
+  // link master keeps the link reset low. No link request may be valid there.
+  logic [N_MACROS-1:0] reset_req_q = '0;
+  int                  reset_window_left = 0;
+  int                  reset_requests = 0;
+  int                  reset_request_cycle = 0;
+  int                  rsp_cycle = 0;
+
+  always @(posedge clk) begin
+    reset_req_q <= link_reset_req;
+    if (sys_rsp_valid) rsp_cycle <= cycles;
+    if (rst_n) begin
+      if ((|link_reset_req || reset_window_left > 0) && link_req_valid)
+        fail_test("link request inside a link reset");
+      if (|(link_reset_req & reset_req_q)) fail_test("link reset request longer than one cycle");
+      if (!$onehot0(link_reset_req)) fail_test("link reset of several wrappers at once");
+    end
+    if (|link_reset_req) begin
+      reset_requests      <= reset_requests + 1;
+      reset_request_cycle <= cycles;
+      reset_window_left   <= RESET_WINDOW - 1;
+    end else if (reset_window_left > 0) begin
+      reset_window_left <= reset_window_left - 1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -816,6 +848,57 @@ module tb_controller;
     check(rdata[2] && rdata[3], "wrapper 0 still halted and locked");
   endtask
 
+  // LINK_RESET while idle and at every point of a link request in a program
+  task automatic test_link_reset_timing();
+    logic [31:0] status;
+    logic [31:0] rdata;
+    int          requests;
+    int          resets;
+    int          log_before;
+
+    // idle, then a wrapper access right behind it
+    requests = reset_requests;
+    sys_ok(CMD_LINK_RESET, 2, 8'd0, 32'd0, rdata);
+    wait_cycles(1);
+    check(reset_requests == requests + 1 && u_links.reset_count[2] == 1, "idle link reset");
+    check(rsp_cycle >= reset_request_cycle + RESET_WINDOW, "response inside the link reset");
+    sys_ok(CMD_WRAPPER_READ, 2, 8'h05, 32'd0, rdata);
+    expect_link(WIR_UPDATE, 4'b0100, {4'd2, 32'h5}, "select after the link reset");
+    expect_link(DATA_READ, 4'b0100, 36'h0, "read after the link reset");
+    check(u_links.log_cycle[log_read-2] >= reset_request_cycle + RESET_WINDOW,
+          "request inside the link reset");
+    check_word(36'(rdata), 36'(preset_word(2, 6'h05)), "read after the link reset");
+
+    // program of back-to-back requests, reset at each offset into a request
+    clear_program();
+    program_words[0] = op_select(4'hF);
+    for (int i = 1; i < 9; i++) program_words[i] = op_write_reg(6'(i), 22'(i * 3));
+    program_words[9] = op_end();
+    load_rom();
+    for (int offset = 0; offset < LATENCY + 4; offset++) begin
+      start(1'b0);
+      log_before = u_links.log_count;
+      while (u_links.log_count == log_before) @(negedge clk);
+      wait_cycles(offset);
+      requests = reset_requests;
+      resets   = u_links.reset_count[1];
+      sys_ok(CMD_LINK_RESET, 1, 8'd0, 32'd0, rdata);
+      wait_cycles(1);
+      check(reset_requests == requests + 1 && u_links.reset_count[1] == resets + 1, $sformatf(
+            "link reset %0d cycles into a request", offset));
+      check(rsp_cycle >= reset_request_cycle + RESET_WINDOW, "response inside the link reset");
+      wait_done(2000);
+      for (int i = log_before; i < u_links.log_count; i++) begin
+        if (u_links.log_cycle[i] >= reset_request_cycle)
+          check(u_links.log_mask[i] == 4'hD, "reset wrapper still selected");
+      end
+      read_status(status);
+      check(status[STATUS_INCOMPLETE+:4] == 4'b0010 && status[STATUS_FAIL] && status[STATUS_DONE],
+            "status after a link reset in a program");
+      log_read = u_links.log_count;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -833,17 +916,18 @@ module tb_controller;
     apply_reset();
 
     case (test_name)
-      "instructions": test_instructions();
-      "wait":         test_wait();
-      "halt":         test_halt();
-      "branch":       test_branch();
-      "illegal":      test_illegal();
-      "ram":          test_ram();
-      "sys_port":     test_sys_port();
-      "link_reset":   test_link_reset();
-      "refused":      test_refused();
-      "halt_exit":    test_halt_exit();
-      default:        fail_test({"unknown test ", test_name});
+      "instructions":      test_instructions();
+      "wait":              test_wait();
+      "halt":              test_halt();
+      "branch":            test_branch();
+      "illegal":           test_illegal();
+      "ram":               test_ram();
+      "sys_port":          test_sys_port();
+      "link_reset":        test_link_reset();
+      "refused":           test_refused();
+      "halt_exit":         test_halt_exit();
+      "link_reset_timing": test_link_reset_timing();
+      default:             fail_test({"unknown test ", test_name});
     endcase
 
     wait_cycles(5);

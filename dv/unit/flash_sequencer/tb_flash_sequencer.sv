@@ -136,6 +136,9 @@ module tb_flash_sequencer;
   data_t     cfg_content                 [WORDS];
   logic      cfg_stuck_busy = 1'b0;
   logic      cfg_stuck_after_prog = 1'b0;
+  int        cfg_recovery_extra = 0;
+  int        cfg_start_busy = 0;
+  int        cfg_abort_busy = 0;
   int        model_load_req = 0;
   int        arb_rate = 0;
   int        arb_keep_max = 1;
@@ -179,6 +182,8 @@ module tb_flash_sequencer;
   int      soft_acc            [  WORDS];
   int      model_load_seen = 0;
   logic    stuck_now = 1'b0;
+  int      extra_busy = 0;
+  logic    abort_due = 1'b0;
 
   addr_t   arb_addr;
   logic    arb_read;
@@ -215,7 +220,8 @@ module tb_flash_sequencer;
   assign applied = seq_pins.prog || (seq_pins.erase && !seq_pins.suspend);
   assign hv_event = (prog_q && !seq_pins.prog) || (erase_q && !seq_pins.erase) ||
                     (seq_pins.suspend && !suspend_q && erase_q);
-  assign model_busy = cfg_stuck_busy || stuck_now || applied || hv_event || (hv_left > 0);
+  assign model_busy = cfg_stuck_busy || stuck_now || applied || hv_event || (hv_left > 0) ||
+                      (extra_busy > 0);
   assign read_start = m_read && (!m_read_q || since_start == T_ACC);
   assign macro_rsp.busy = model_busy;
   assign macro_rsp.rdata = rdata_q;
@@ -248,9 +254,22 @@ module tb_flash_sequencer;
     end
 
     // Recovery time
-    if (hv_event) hv_left <= T_HV - 1;
+    if (hv_event) hv_left <= T_HV - 1 + cfg_recovery_extra;
     else if (hv_left > 0) hv_left <= hv_left - 1;
     if (cfg_stuck_after_prog && prog_q && !seq_pins.prog) stuck_now <= 1'b1;
+
+    // Busy stretches without a pulse
+    // The stretch of an abort waits for the end of a read in flight, because
+    // busy is never high during a read.
+    if (abort && cfg_abort_busy > 0) abort_due = 1'b1;
+    if (start && cfg_start_busy > 0) begin
+      extra_busy <= cfg_start_busy;
+    end else if (abort_due && !m_read) begin
+      abort_due = 1'b0;
+      extra_busy <= cfg_abort_busy;
+    end else if (extra_busy > 0) begin
+      extra_busy <= extra_busy - 1;
+    end
 
     // Program and soft program
     if (seq_pins.prog) begin

@@ -507,6 +507,229 @@ task automatic test_abort_random();
 endtask
 
 // -----------------------------------------------------------------------------
+// Abort of a mass erase
+// -----------------------------------------------------------------------------
+logic after_abort_watch = 1'b0;
+logic after_abort = 1'b0;
+
+// No pulse may start or resume between an abort and the end record
+always @(posedge clk) begin
+  if (after_abort && ((seq_pins.prog && !prog_q) || (seq_pins.erase && !erase_q) ||
+                      (seq_pins.erase && erase_q && suspend_q && !seq_pins.suspend)))
+    fail("pulse started after the abort");
+  if (!rst_n || !after_abort_watch || start || (result_valid && result.kind == RES_END))
+    after_abort <= 1'b0;
+  else if (abort) after_abort <= 1'b1;
+end
+
+// Aborts a command a fixed number of cycles after the functional port has
+// released a preempted pulse
+task automatic abort_after_release(queue_op_t ops[$], int delay);
+  int from;
+  int limit;
+  from = got_res.size();
+  exp_res.delete();
+  expect_command(ops);
+  arb_pulse_req++;
+  stage_ops = ops;
+  cmd_req++;
+  for (limit = 0; limit < 5000 && !(preempt_q && !preempt); limit++) @(posedge clk);
+  if (limit == 5000) fail("no functional read during the pulse");
+  wait_cycles(delay);
+  pulse_abort();
+  for (limit = 0; limit < 5000 && !(got_res.size() > from && got_res[$].kind == RES_END); limit++)
+    @(posedge clk);
+  wait_cycles(3);
+  check_aborted(from);
+endtask
+
+task automatic test_abort_mass_erase();
+  queue_op_t ops[$];
+  int suspended;
+  set_widths(6, 4, 5, 3);
+  set_max(8, 8, 4);
+  check_latency     = 1'b0;
+  after_abort_watch = 1'b1;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  cfg_erase_need[70] = 2;
+  cfg_oe_mask[90]    = 72'h30;
+  cfg_soft_need[90]  = 2;
+  ops.push_back(make_op(QOP_ERASE, 0, ONES, 0, 1'b1));
+  ops.push_back(end_op());
+
+  // Erase pulse, verify sweep and soft program
+  load_model();
+  abort_case("erase", ops);
+  load_model();
+  abort_case("sweep", ops);
+  load_model();
+  abort_case("soft", ops);
+
+  // Parked, then around the resume of the suspended pulse
+  // The abort is stepped over the cycles after the release, because the erase
+  // waits to resume with the grant returned for a single cycle.
+  load_model();
+  arb_keep_max = 25;
+  arb_pulse_req++;
+  abort_case("parked", ops);
+  wait_cycles(200);
+  arb_keep_max = 1;
+  suspended    = suspends;
+  for (int delay = 0; delay < 8; delay++) begin
+    load_model();
+    abort_after_release(ops, delay);
+    wait_cycles(20);
+  end
+  if (suspends == suspended) fail("mass erase never suspended");
+
+  // A clean mass erase afterwards
+  load_model();
+  exp_res.delete();
+  expect_command(ops);
+  run_command(ops);
+  wait_cycles(10);
+  after_abort_watch = 1'b0;
+  if (got_res.size() < exp_res.size()) fail("clean mass erase lost records");
+  for (int i = 0; i < exp_res.size(); i++) begin
+    result_t g;
+    g = got_res[got_res.size()-exp_res.size()+i];
+    if (g.kind != exp_res[i].kind || (g.kind != RES_END && g != exp_res[i]))
+      fail($sformatf(
+           "clean mass erase record %0d: got %s, expected %s", i, res_text(g), res_text(exp_res[i])
+           ));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Busy watchdog restart
+// -----------------------------------------------------------------------------
+int busy_wait_total = 0;
+int busy_wait_run = 0;
+int busy_wait_longest = 0;
+
+// Busy cycles with no pulse applied, while the sequencer has a command
+always @(posedge clk) begin
+  if (seq_busy && model_busy && !applied) begin
+    busy_wait_total++;
+    busy_wait_run++;
+    if (busy_wait_run > busy_wait_longest) busy_wait_longest = busy_wait_run;
+  end else begin
+    busy_wait_run = 0;
+  end
+end
+
+function automatic logic any_timeout(int from);
+  for (int i = from; i < got_res.size(); i++)
+  if (got_res[i].kind == RES_TIMEOUT || (got_res[i].kind == RES_END &&
+                                           got_res[i].end_code == END_TIMEOUT))
+    return 1'b1;
+  return 1'b0;
+endfunction
+
+// Aborts at a given cycle after the first read of a command starts
+task automatic abort_after_read(queue_op_t ops[$], int delay, output logic late_abort);
+  int from;
+  int reads;
+  int limit;
+  from  = got_res.size();
+  reads = count_kind(TR_READ, 0);
+  exp_res.delete();
+  expect_command(ops);
+  stage_ops = ops;
+  cmd_req++;
+  for (limit = 0; limit < 5000 && count_kind(TR_READ, 0) == reads; limit++) @(posedge clk);
+  if (limit == 5000) fail("read never started");
+  wait_cycles(delay);
+  pulse_abort();
+  for (limit = 0; limit < 5000 && !(got_res.size() > from && got_res[$].kind == RES_END); limit++)
+    @(posedge clk);
+  wait_cycles(3);
+  if (any_timeout(from)) fail($sformatf("timeout after an abort %0d cycles into the read", delay));
+  late_abort = 1'b0;
+  if (got_res[$].end_code == END_ABORTED) begin
+    check_aborted(from);
+    late_abort = got_res.size() - from == exp_res.size();
+  end else if (got_res.size() - from != exp_res.size()) begin
+    fail("records of a command the abort missed");
+  end
+endtask
+
+task automatic test_watchdog_restart();
+  queue_op_t ops[$];
+  data_t d;
+  int a;
+  int from;
+  int late;
+  logic late_abort;
+  set_widths(4, 3, 2, 1);
+  set_max(8, 8, 4);
+
+  // Many waits of three quarters of the limit in one command
+  cfg_recovery_extra = WATCHDOG_LIMIT * 3 / 4 - T_HV;
+  cfg_start_busy     = WATCHDOG_LIMIT * 3 / 4;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  for (int o = 0; o < sector_words; o++) cfg_content[SECTOR_WORDS+o] = ONES;
+  cfg_content[2*SECTOR_WORDS+4]    = 72'h0;
+  cfg_erase_need[2*SECTOR_WORDS+4] = 2;
+  cfg_oe_mask[2*SECTOR_WORDS+9]    = 72'h1;
+  cfg_soft_need[2*SECTOR_WORDS+9]  = 2;
+  load_model();
+  ops.push_back(make_op(QOP_ERASE, 2 * SECTOR_WORDS, ONES, 0));
+  for (int i = 0; i < 6; i++) begin
+    a = SECTOR_WORDS + 5 * i;
+    d = sparse_word();
+    for (int b = 0; b < data_bits; b++) cfg_prog_need[a][b] = $urandom_range(2, 1);
+    ops.push_back(make_op(QOP_PROGRAM, a, d, 1));
+    ops.push_back(make_op(QOP_READ, a, d, 2));
+  end
+  ops.push_back(end_op());
+  busy_wait_total   = 0;
+  busy_wait_longest = 0;
+  run_and_check(ops, 1'b0);
+  finish_checks();
+  $display("  busy wait %0d cycles in all, longest %0d", busy_wait_total, busy_wait_longest);
+  if (any_timeout(0)) fail("timeout in a run of short waits");
+  if (busy_wait_longest >= WATCHDOG_LIMIT) fail("a single wait reached the limit");
+  if (busy_wait_total < 10 * WATCHDOG_LIMIT) fail("waits did not add up past the limit");
+
+  // Abort of a pulse that followed a long wait, with a long wait of its own
+  cfg_recovery_extra = 0;
+  cfg_start_busy     = WATCHDOG_LIMIT * 3 / 4;
+  cfg_abort_busy     = WATCHDOG_LIMIT / 2;
+  ops.delete();
+  ops.push_back(make_op(QOP_PROGRAM, 40, sparse_word(), 0));
+  ops.push_back(end_op());
+  load_model();
+  from = got_res.size();
+  abort_case("pulse", ops);
+  if (any_timeout(from)) fail("timeout after the abort of a program pulse");
+  ops.delete();
+  ops.push_back(make_op(QOP_ERASE, SECTOR_WORDS, ONES, 0, 1'b1));
+  ops.push_back(end_op());
+  load_model();
+  from = got_res.size();
+  abort_case("erase", ops);
+  if (any_timeout(from)) fail("timeout after the abort of an erase pulse");
+
+  // Abort stepped over the end of a read that followed a long wait
+  // The end op holds the sequencer for one cycle only, so several offsets are
+  // needed to land an abort on it.
+  ops.delete();
+  ops.push_back(make_op(QOP_READ, 17, ONES, 0));
+  ops.push_back(end_op());
+  late = 0;
+  for (int delay = 0; delay < 6; delay++) begin
+    load_model();
+    abort_after_read(ops, delay, late_abort);
+    if (late_abort) late++;
+    wait_cycles(WATCHDOG_LIMIT);
+  end
+  if (late == 0) fail("no abort landed after the last op");
+  cfg_start_busy = 0;
+  cfg_abort_busy = 0;
+endtask
+
+// -----------------------------------------------------------------------------
 // Halt mode
 // -----------------------------------------------------------------------------
 logic halt_watch = 1'b0;
@@ -750,6 +973,8 @@ task automatic run_test(string name);
     "watchdog":          test_watchdog();
     "abort":             test_abort();
     "abort_random":      test_abort_random();
+    "abort_mass_erase":  test_abort_mass_erase();
+    "watchdog_restart":  test_watchdog_restart();
     "halt":              test_halt();
     "preempt_random":    test_preempt_random();
     "preempt_last":      test_preempt_last();
