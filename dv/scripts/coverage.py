@@ -15,7 +15,6 @@ import subprocess
 import sys
 import threading
 import time
-from collections import defaultdict
 from dataclasses import dataclass, field
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -166,10 +165,10 @@ def build_stamp(root, build, template):
     return digest.hexdigest()
 
 
-def run_build(build, root, template, jobs, timeout):
+def run_build(build, root, template, jobs, timeout, option):
     stamp_path = os.path.join(build.directory, "stamp")
     try:
-        stamp = build_stamp(root, build, template)
+        stamp = build_stamp(root, build, template + option)
     except OSError as error:
         build.reason = f"cannot read the sources of {build.file_list}: {error}"
         with open(build.log_path, "w", encoding="utf-8") as log:
@@ -185,7 +184,7 @@ def run_build(build, root, template, jobs, timeout):
     if os.path.exists(stamp_path):
         os.remove(stamp_path)
     words = fill(template, {"files": build.file_list, "top": build.top,
-                            "dir": build.directory, "jobs": str(jobs)})
+                            "dir": build.directory, "jobs": str(jobs), "opt": option})
     header = f"# {build.top} from {build.file_list}\n# {shlex.join(words)}\n"
     code, build.seconds, timed_out = run_command(words, root, build.log_path, timeout, header)
     if timed_out:
@@ -199,6 +198,32 @@ def run_build(build, root, template, jobs, timeout):
         with open(stamp_path, "w", encoding="utf-8") as handle:
             handle.write(stamp)
     return build
+
+
+def option_for(top, default, overrides):
+    return overrides.get(top, default)
+
+
+def load_timing(path):
+    timing = {}
+    if os.path.isfile(path):
+        for line in read_text(path).splitlines():
+            words = line.split()
+            if len(words) == 3:
+                timing[(words[0], words[1])] = float(words[2])
+    return timing
+
+
+def save_timing(path, timing, builds, runs):
+    for build in builds:
+        if build.ok and not build.reused:
+            timing[("build", os.path.basename(build.directory))] = build.seconds
+    for run in runs:
+        if run.seconds:
+            timing[("test", run.test.name)] = run.seconds
+    with open(path, "w", encoding="utf-8") as handle:
+        for (kind, name), seconds in sorted(timing.items()):
+            handle.write(f"{kind} {name} {seconds:.1f}\n")
 
 
 # -----------------------------------------------------------------------------
@@ -310,7 +335,7 @@ def collect(points, rtl_files):
         comment = fields["o"]
         page = fields["page"]
         if "/" in page and not entry.module:
-            entry.module = page.split("/", 1)[1]
+            entry.module = page.split("/", 1)[1].split("__")[0]
         line = int(fields["l"])
 
         if kind == "line":
@@ -325,53 +350,100 @@ def collect(points, rtl_files):
 # -----------------------------------------------------------------------------
 # Waivers and cover points
 # -----------------------------------------------------------------------------
-@dataclass
-class Waiver:
-    origin: str
-    path: str
-    line: int
-    kind: str
-    reason: str
-    used: bool = False
+def find_anchor(root, path, text, origin, problems, occurrence=0):
+    """Number of the one line of path that holds text, or None.
+
+    With an occurrence, the text may be on several lines and that one counts.
+    """
+    full = os.path.join(root, path)
+    if not os.path.isfile(full):
+        problems.append(f"{origin}: no file {path}")
+        return None, []
+    source = read_text(full).splitlines()
+    matches = [number for number, line in enumerate(source, start=1) if text in line]
+    if occurrence and len(matches) >= occurrence:
+        return matches[occurrence - 1], source
+    if len(matches) != 1 or occurrence > 1:
+        problems.append(f"{origin}: '{text}' is on {len(matches)} lines of {path}, expected one")
+        return None, source
+    return matches[0], source
 
 
-def load_waivers(root, path, problems):
-    waivers = []
+def read_entries(root, path, problems, minimum):
+    entries = []
     full = os.path.join(root, path)
     if not os.path.exists(full):
-        return waivers
+        return entries
     for number, raw in enumerate(read_text(full).splitlines(), start=1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
         origin = f"{path}:{number}"
-        words = line.split(None, 3)
-        if len(words) < 4 or words[2] not in ("line", "branch") or not words[1].isdigit():
-            problems.append(f"{origin}: expected 'file line line|branch reason'")
+        try:
+            words = shlex.split(line)
+        except ValueError as error:
+            problems.append(f"{origin}: {error}")
             continue
-        waivers.append(Waiver(origin, words[0], int(words[1]), words[2], words[3]))
+        if len(words) < minimum:
+            problems.append(f"{origin}: too few fields")
+            continue
+        entries.append((origin, words))
+    return entries
+
+
+@dataclass
+class Waiver:
+    origin: str
+    path: str
+    kind: str
+    text: str
+    reason: str
+    span: str = ""
+    used: bool = False
+
+
+def load_waivers(root, path, problems):
+    waivers = []
+    for origin, words in read_entries(root, path, problems, 4):
+        if words[1] not in ("line", "branch", "both", "function"):
+            problems.append(f"{origin}: kind must be line, branch, both or function")
+            continue
+        waivers.append(Waiver(origin, words[0], words[1], words[2], " ".join(words[3:])))
     return waivers
 
 
-def apply_waivers(files, waivers, problems):
+def apply_waivers(root, files, waivers, problems):
     """Drop waived items. A waiver that matches no uncovered item is an error."""
     for waiver in waivers:
-        entry = files.get(waiver.path)
-        if entry is None:
+        path, _, occurrence = waiver.path.partition(":")
+        entry = files.get(path)
+        if entry is None or not (occurrence.isdigit() or not occurrence):
             problems.append(f"{waiver.origin}: {waiver.path} is not an RTL file with coverage")
             continue
+        first, source = find_anchor(root, path, waiver.text, waiver.origin, problems,
+                                    int(occurrence or 0))
+        if first is None:
+            continue
+        last = first
+        if waiver.kind == "function":
+            while last < len(source) and "endfunction" not in source[last - 1]:
+                last += 1
+        waiver.span = str(first) if first == last else f"{first}-{last}"
+
+        line_keys = [key for key, count in entry.lines.items() if first <= key <= last and count == 0]
+        branch_keys = [key for key, count in entry.branches.items()
+                       if first <= key[0] <= last and count == 0]
         if waiver.kind == "line":
-            if entry.lines.get(waiver.line, 1) == 0:
-                del entry.lines[waiver.line]
-                waiver.used = True
-        else:
-            keys = [key for key, count in entry.branches.items()
-                    if key[0] == waiver.line and count == 0]
-            for key in keys:
-                del entry.branches[key]
-            waiver.used = bool(keys)
+            branch_keys = []
+        if waiver.kind == "branch":
+            line_keys = []
+        for key in line_keys:
+            del entry.lines[key]
+        for key in branch_keys:
+            del entry.branches[key]
+        waiver.used = bool(line_keys or branch_keys)
         if not waiver.used:
-            problems.append(f"{waiver.origin}: nothing uncovered at {waiver.path}:{waiver.line} "
+            problems.append(f"{waiver.origin}: nothing uncovered at {path}:{waiver.span} "
                             f"({waiver.kind}), remove the waiver")
 
 
@@ -380,49 +452,48 @@ class CoverPoint:
     origin: str
     number: str
     path: str
-    pattern: str
+    text: str
     hit: bool = False
     detail: str = ""
 
 
 def load_points(root, path, problems):
-    points = []
-    full = os.path.join(root, path)
-    if not os.path.exists(full):
-        return points
-    for number, raw in enumerate(read_text(full).splitlines(), start=1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
-            continue
-        origin = f"{path}:{number}"
-        words = line.split(None, 2)
-        if len(words) < 3:
-            problems.append(f"{origin}: expected 'number file pattern'")
-            continue
-        points.append(CoverPoint(origin, words[0], words[1], words[2]))
-    return points
+    return [CoverPoint(origin, words[0], words[1], " ".join(words[2:]))
+            for origin, words in read_entries(root, path, problems, 3)]
 
 
 def check_points(root, files, points, problems):
-    """A cover point is hit when a line of its file that matches its pattern ran."""
+    """A cover point is hit when the line that holds its text ran.
+
+    On a line that opens an if, a case item or a ?: operator, the taken arm
+    counts instead of the line. A point whose file is '-' is not measured
+    yet, and its text says why. A file written as path:N takes the N-th line
+    that holds the text.
+    """
     for point in points:
-        entry = files.get(point.path)
-        if entry is None:
+        if point.path == "-":
+            point.detail = f"not measured: {point.text}"
+            continue
+        path, _, occurrence = point.path.partition(":")
+        entry = files.get(path)
+        if entry is None or not (occurrence.isdigit() or not occurrence):
             problems.append(f"{point.origin}: {point.path} is not an RTL file with coverage")
             continue
-        try:
-            pattern = re.compile(point.pattern)
-        except re.error as error:
-            problems.append(f"{point.origin}: bad pattern: {error}")
+        number, _ = find_anchor(root, path, point.text, point.origin, problems,
+                                int(occurrence or 0))
+        if number is None:
             continue
-        source = read_text(os.path.join(root, point.path)).splitlines()
-        matches = [number for number, text in enumerate(source, start=1) if pattern.search(text)]
-        counted = [number for number in matches if number in entry.lines]
-        if not counted:
-            problems.append(f"{point.origin}: pattern matches no counted line of {point.path}")
+        arms = [count for key, count in entry.branches.items()
+                if key[0] == number and key[2] in ("if", "case", "cond_then")]
+        if arms:
+            count = sum(arms)
+        elif number in entry.lines:
+            count = entry.lines[number]
+        else:
+            problems.append(f"{point.origin}: {path}:{number} is not a counted line")
             continue
-        point.hit = any(entry.lines[number] > 0 for number in counted)
-        point.detail = f"{point.path}:" + ",".join(str(number) for number in counted)
+        point.hit = count > 0
+        point.detail = f"{path}:{number} taken {count} times"
 
 
 # -----------------------------------------------------------------------------
@@ -492,6 +563,9 @@ def main():
     parser.add_argument("--filter", default="", help="run only tests whose name matches")
     parser.add_argument("--waivers", default=DEFAULT_WAIVERS)
     parser.add_argument("--points", default=DEFAULT_POINTS, help="cover point list")
+    parser.add_argument("--opt", default="", help="value of {opt} in the build command")
+    parser.add_argument("--opt-for", nargs="*", default=[], metavar="TOP=VALUE",
+                        help="value of {opt} for the builds of one top")
     parser.add_argument("--build", default=os.environ.get("COVERAGE_BUILD", ""),
                         help="build command template (default: $COVERAGE_BUILD)")
     parser.add_argument("--run", default=os.environ.get("COVERAGE_RUN", ""),
@@ -503,6 +577,7 @@ def main():
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
+    opt_for = dict(item.split("=", 1) for item in args.opt_for if "=" in item)
     out_dir = os.path.join(root, args.out_dir)
     for folder in ("builds", "logs", "data"):
         os.makedirs(os.path.join(out_dir, folder), exist_ok=True)
@@ -543,33 +618,41 @@ def main():
     for test_name, reason in bad_tests:
         print(f"FAIL       {test_name:<44} {reason}")
 
+    # Longest build and test time first, from the last run where known
+    timing_path = os.path.join(out_dir, "timing.txt")
+    timing = load_timing(timing_path)
+    for build in builds.values():
+        build.tests.sort(key=lambda test: -timing.get(("test", test.name), 0.0))
+    order = sorted(builds.values(), key=lambda build: -(
+        timing.get(("build", os.path.basename(build.directory)), 60.0)
+        + sum(timing.get(("test", test.name), 1.0) for test in build.tests)))
+
     print(f"coverage: {len(builds)} builds, {len(tests)} tests on {args.jobs} jobs")
     start = time.monotonic()
     runs = []
-    build_jobs = max(1, args.jobs // 2)
-    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs)
+    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
     test_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
-    pending = []
     try:
-        # The longest test lists build first, so that their tests start early
-        order = sorted(builds.values(), key=lambda build: -len(build.tests))
-        build_futures = [build_pool.submit(run_build, build, root, args.build, 2, args.timeout)
-                         for build in order]
-        for future in concurrent.futures.as_completed(build_futures):
-            build = future.result()
-            state = "reused" if build.reused else ("built" if build.ok else "FAILED")
-            print(f"{'BUILD':<10} {build.top:<44} {build.seconds:7.1f} s  {state} "
-                  f"{'' if build.ok else build.reason}", flush=True)
-            for test in build.tests:
-                run = Run(test, build, os.path.join(out_dir, "data", f"{test.name}.dat"),
-                          os.path.join(out_dir, "logs", f"{test.name}.log"))
-                pending.append(test_pool.submit(run_test, run, root, args.run, args.timeout))
-        for future in concurrent.futures.as_completed(pending):
-            run = future.result()
-            runs.append(run)
-            status = "PASS" if run.passed else "FAIL"
-            detail = "" if run.passed else f"  {run.reason}"
-            print(f"{status:<10} {run.test.name:<44} {run.seconds:7.1f} s{detail}", flush=True)
+        waiting = {build_pool.submit(run_build, build, root, args.build, 2, args.timeout,
+                                     option_for(build.top, args.opt, opt_for))
+                   for build in order}
+        while waiting:
+            done, waiting = concurrent.futures.wait(waiting, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if isinstance(result, Build):
+                    state = "reused" if result.reused else ("built" if result.ok else "FAILED")
+                    print(f"{'BUILD':<10} {result.top:<44} {result.seconds:7.1f} s  {state} "
+                          f"{'' if result.ok else result.reason}", flush=True)
+                    for test in result.tests:
+                        run = Run(test, result, os.path.join(out_dir, "data", f"{test.name}.dat"),
+                                  os.path.join(out_dir, "logs", f"{test.name}.log"))
+                        waiting.add(test_pool.submit(run_test, run, root, args.run, args.timeout))
+                    continue
+                runs.append(result)
+                status = "PASS" if result.passed else "FAIL"
+                detail = "" if result.passed else f"  {result.reason}"
+                print(f"{status:<10} {result.test.name:<44} {result.seconds:7.1f} s{detail}", flush=True)
     except KeyboardInterrupt:
         build_pool.shutdown(wait=False, cancel_futures=True)
         test_pool.shutdown(wait=False, cancel_futures=True)
@@ -579,6 +662,7 @@ def main():
     build_pool.shutdown()
     test_pool.shutdown()
     elapsed = time.monotonic() - start
+    save_timing(timing_path, timing, builds.values(), runs)
 
     # Merge the data of the passing tests
     failed = [(run.test.name, run.reason) for run in runs if not run.passed] + bad_tests
@@ -617,11 +701,17 @@ def main():
                 problems.append(f"{name}: module has no coverage data, no test builds it")
         del files[name]
 
+    # A filtered run leaves modules out, and their waivers and points with them
     waivers = load_waivers(root, args.waivers, problems)
+    if args.filter:
+        waivers = [waiver for waiver in waivers if waiver.path.partition(":")[0] in files]
     write_uncovered(root, files, os.path.join(out_dir, "uncovered_raw.txt"))
-    apply_waivers(files, waivers, problems)
+    apply_waivers(root, files, waivers, problems)
     write_uncovered(root, files, os.path.join(out_dir, "uncovered.txt"))
     cover_points = load_points(root, args.points, problems)
+    if args.filter:
+        cover_points = [point for point in cover_points
+                        if point.path == "-" or point.path.partition(":")[0] in files]
     check_points(root, files, cover_points, problems)
 
     rows, line_percent, branch_percent, met = summarize(files, args.limit)
@@ -633,15 +723,15 @@ def main():
     report.append(f"{'module':<22} {'file':<26} {'lines':>12} {'':>7}  {'branches':>11} {'':>7}")
     report.extend(rows)
     report.append("")
-    report.append(f"tests: {len(runs) - len([r for r in runs if not r.passed])} passed, "
+    report.append(f"tests: {sum(1 for run in runs if run.passed)} passed, "
                   f"{len(failed)} failed, {len(builds)} builds, {elapsed:.0f} s")
     for name, reason in sorted(failed):
         report.append(f"failed test: {name}: {reason}")
     for waiver in waivers:
         if waiver.used:
-            report.append(f"waived: {waiver.path}:{waiver.line} {waiver.kind}: {waiver.reason}")
+            report.append(f"waived: {waiver.path.partition(':')[0]}:{waiver.span} {waiver.kind}: {waiver.reason}")
     for point in cover_points:
-        state = "hit" if point.hit else "MISSED"
+        state = "hit" if point.hit else ("open" if point.path == "-" else "MISSED")
         report.append(f"cover point {point.number:<3} {state:<6} {point.detail}")
     for problem in problems:
         report.append(f"error: {problem}")

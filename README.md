@@ -99,8 +99,8 @@ KNOWN
 
 ## Use
 
-The test command is `make lint test elab mutants`, which `.ci/run` runs from a
-fresh clone. `make help` lists every target. The design tools and their
+The test command is `make lint test elab mutants formal`, which `.ci/run` runs
+from a fresh clone. `make help` lists every target. The design tools and their
 versions, and which tool runs each step, are listed in `tools/README.rst`.
 
 | Target | What it does |
@@ -109,6 +109,7 @@ versions, and which tool runs each step, are listed in `tools/README.rst`.
 | `make test` | Every unit and top-level test, with the targets measured |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The committed mutant table against its tests |
+| `make formal` | Formal proofs of the units at small sizes |
 | `make synth` | Full-size synthesis and timing of each shipped build (not in CI) |
 | `make model` | Protocol models (not in CI, needs the Debian package rumur) |
 | `make campaign` | The full fault campaign on the dedicated build (not in CI) |
