@@ -1,0 +1,42 @@
+# =============================================================================
+# coverage.mk: line and branch coverage under Verilator
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Command lines
+# -----------------------------------------------------------------------------
+# The script fills in {files}, {top}, {dir}, {jobs}, {opt}, {binary}, {seed},
+# {data}, {plusargs}, {output} and {inputs}. Testbench warnings do not stop a
+# build, because the RTL is linted on its own by make lint.
+COVERAGE_LIMIT   ?= 90
+COVERAGE_TIMEOUT ?= 900
+
+# C++ optimization of each build. At -O0 the testbenches build several times
+# faster but run four to five times slower, so the testbenches whose tests run
+# for minutes are built at -O1.
+COVERAGE_OPT     ?= -O0
+COVERAGE_OPT_FOR ?= tb_campaign=-O1 tb_dedicated_campaign=-O1 tb_dedicated_top=-O1 \
+                    tb_controller_top=-O1 tb_result_diag=-O1
+
+COVERAGE_BUILD := verilator --binary --timing --assert --coverage-line \
+  -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS "OPT_FAST={opt} OPT_SLOW={opt} OPT_GLOBAL={opt}" \
+  -f {files} --top-module {top} --Mdir {dir} -j {jobs} -o sim
+COVERAGE_RUN   := {binary} +verilator+seed+{seed} +verilator+coverage+file+{data} {plusargs}
+COVERAGE_MERGE := verilator_coverage --write {output} {inputs}
+COVERAGE_INFO  := verilator_coverage --write-info {output} {inputs}
+
+export COVERAGE_BUILD
+export COVERAGE_RUN
+export COVERAGE_MERGE
+export COVERAGE_INFO
+
+# -----------------------------------------------------------------------------
+# Target
+# -----------------------------------------------------------------------------
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	  --limit $(COVERAGE_LIMIT) --out-dir $(BUILD_DIR)/coverage \
+	  --opt=$(COVERAGE_OPT) --opt-for $(COVERAGE_OPT_FOR) $(if $(TESTS),--filter '$(TESTS)')
