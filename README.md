@@ -79,7 +79,21 @@ with a parked erase, and 6 when the test is between ops ("idle" in the log).
 
 ## Known issues
 
-KNOWN
+Each item below is also listed, with its reason, in `dv/known_issues.list`.
+No test fails in `make test`.
+
+| Item | State |
+|---|---|
+| Coverage | `make coverage`: 99.6% of RTL lines and 99.4% of branches after seven exclusions, but FAIL: 15 of the 19 cover points are not measured yet, and one test fails under Verilator. Not in CI yet. |
+| Layout | `make pnr` (place and route at both corners, equivalence of the routed netlist, gate-level reset test) is not set up. A release needs it. |
+| Hold timing | Not checked, because synthesis times setup only. |
+| Random initial state | Run by hand only, not from the test lists. |
+| Fault campaign | One GPD fault of 2,000 is missed (bits of one word that differ only in index bit 5). |
+| T_ACC | Only 2 and 3 are simulated. |
+| Formal | Sequencer progress is bounded (depth 80). Arbiter latency and watchdog are not proved. |
+| Timing margin | The shared build meets 64 MHz with 0.030 ns of estimated slack. |
+| Controller testbench | Runs in the simulator of record only. |
+| Mutants | Three catching tests reach their line in a one-cycle window. Two rows are waived as equivalent (M19, M29). |
 
 ## Directory layout
 
