@@ -155,3 +155,14 @@ differ from the plan's text, and each has a test in the design review table.
 * In the dedicated variant the control WDR has its own select line, link
   resets end the controller's wait on the wrapper, and spare map writes for
   locked wrappers are refused.
+
+6 Reference
+===========
+
+The block follows the article "SoC嵌入式flash存储器的内建自测试设计" (built-in
+self-test design of embedded flash memory in an SoC), Microelectronics and
+Computer, volume 22, number 4. Section 2 of the article gives the fault
+classes, section 3.1 the dedicated scheme with its controller, wrapper,
+background generator, address generators and locked instruction register,
+and section 3.2 the shared scheme driven by a processor with start address,
+macro index, command, new_command, finish, error, err_addr and err_data.

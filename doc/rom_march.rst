@@ -11,7 +11,8 @@ Zarautz-MBIST ROM March
 =========
 
 The instruction ROM (``zmb_instr_rom``) holds one March test written for the
-fault classes of embedded NOR flash: gate program disturb (GPD), gate erase
+fault classes that section 2 of the article "SoC嵌入式flash存储器的内建自测试设计"
+lists for embedded NOR flash, with stuck-at faults added: gate program disturb (GPD), gate erase
 disturb (GED), drain program disturb (DPD), drain erase disturb (DED), read
 disturb (RD), over-erase (OE) and stuck-at (SA). The program configures every
 present wrapper for the whole of its macro, runs 26 elements in continue mode
@@ -186,15 +187,15 @@ simulated at full size.
 The ROM program was run on the small geometry of the top-level tests
 (4 sectors of 8 rows of 4 words). The table gives the results.
 
-========================================= ============ =========== =========
-Measurement                               Build        Result      Limit
-========================================= ============ =========== =========
-Run time, nominal widths, one macro       Shared       1.0021      1.02
-Run time, nominal widths, four macros     Dedicated    1.0030      1.02
-Fault detection, 2,000 faults             Dedicated    99.95%      98%
-Fault detection, 2,000 faults             Shared       99.95%      98%
-Records of the fault-free run             Both         0           0
-========================================= ============ =========== =========
+======================================= ========= ======= ===== ============================================
+Measurement                             Build     Result  Limit Make target
+======================================= ========= ======= ===== ============================================
+Run time, nominal widths, one macro     Shared    1.0030  1.02  ``make test`` (campaign_rom_run_time)
+Run time, nominal widths, four macros   Dedicated 1.0039  1.02  ``make test`` (dedicated_rom_run_time)
+Fault detection, 2,000 faults           Dedicated 99.95%  98%   ``make campaign``
+Fault detection, 2,000 faults           Shared    99.95%  98%   ``make test`` (campaign_shared)
+Records of the fault-free run           Both      0       0     ``make test`` (campaign_control)
+======================================= ========= ======= ===== ============================================
 
 The run time is counted from the first element (START on the dedicated
 build) to the end of the last element and divided by the sum of the model's
