@@ -14,6 +14,10 @@ SIM_RUN   := $(SIM) --threads 1 --build-threads 1 -f {files} --top {top} --seed 
 # Exit code of a run in which an assertion failed or $error was called
 SIM_CHECK_EXIT := 1
 
+# Random start state of one module and all below it. The runner adds this to
+# SIM_RUN for a test that asks for it, with {dut} and {seed} filled in.
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {dut}
+
 # Compile only, to tell a mutant that does not build from one that fails
 SIM_BUILD := $(SIM) --lint-only --threads 1 --build-threads 1 -f {files} --top {top} --seed {seed}
 
