@@ -37,6 +37,7 @@ export SIM
 export SIM_RUN
 export SIM_BUILD
 export SIM_CHECK_EXIT
+export SIM_RANDOM_INIT
 
 # Full-size synthesis, run outside CI
 include tools/synth.mk

@@ -237,6 +237,9 @@ The model checks the macro protocol at every clock edge with concurrent
 assertions. Each violation increments a counter and is reported with
 ``$error``, which fails the test. A negative test can ask the model to count
 violations without ``$error``. The checks start once the strobes are known.
+A testbench whose design starts from random state clears ``checks_armed`` at
+time 0 and sets it after the first clock edge with ``i_rst_n`` low, and until
+then the model ignores its pins and holds ``o_busy`` low.
 The table lists them.
 
 ================================ ===================================================

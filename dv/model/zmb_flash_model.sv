@@ -80,10 +80,18 @@ module zmb_flash_model
   end
 
   assign recovery_start = (prog_r && !prog) || (erase_r && !erase) || (erase_r && erase && suspend && !suspend_r);
-  assign o_busy = pulse_active || recovery_start || (recovery_r != 0) || stuck_r;
+  // Busy stays low until the first edge with the checks armed, so that a
+  // strobe drawn at random before reset does not hold a busy in the design.
+  logic pins_armed;
+
+  initial pins_armed = 1'b0;
+
+  assign o_busy = pins_armed && (pulse_active || recovery_start || (recovery_r != 0) || stuck_r);
 
   always @(posedge i_clk) begin
-    if (recovery_start) recovery_r <= T_HV - 1;
+    pins_armed <= cells.checks_armed;
+    if (!cells.checks_armed) recovery_r <= 0;
+    else if (recovery_start) recovery_r <= T_HV - 1;
     else if (recovery_r != 0) recovery_r <= recovery_r - 1;
   end
 
@@ -148,74 +156,97 @@ module zmb_flash_model
 
     cells.cycle = this_cycle + 1;
 
-    // read timing
-    if (access_start) begin
-      age = 0;
-      access_addr_r   <= i_addr;
-      access_margin_r <= margin_e'(i_margin);
-      access_start_r  <= this_cycle;
-    end else if (access_continue) begin
-      age = access_age_r + 1;
-    end
-
-    // A reset may cut a read short, so this is only a warning; the access
-    // is abandoned and its data never becomes valid (T_ACC above 2).
-    if (!read && read_r && access_age_r >= 0 && access_age_r < T_ACC - 1)
-      $warning("flash model %0d: read lowered before the end of the access", MACRO_ID);
-
-    if (age == T_ACC - 2) begin
-      if (access_start)
-        o_rdata <= cells.read_access(i_addr, margin_e'(i_margin), this_cycle, T_ACC);
-      else o_rdata <= cells.read_access(access_addr_r, access_margin_r, access_start_r, T_ACC);
-    end else if (cells.idle_x) begin
-      o_rdata <= 'x;
+    // Pins are ignored until the testbench arms the checks, because a design
+    // that starts from random state drives arbitrary values before its reset.
+    if (!cells.checks_armed) begin
+      read_r         <= 1'b0;
+      prog_r         <= 1'b0;
+      erase_r        <= 1'b0;
+      suspend_r      <= 1'b0;
+      erase_active_r <= 1'b0;
+      busy_r         <= 1'b0;
+      armed_r        <= 1'b0;
+      access_age_r   <= -1;
+      prog_cycles_r  <= 0;
+      erase_cycles_r <= 0;
+      stuck_r        <= cells.busy_stuck;
+      addr_r         <= i_addr;
+      wdata_r        <= i_wdata;
+      margin_r       <= i_margin;
+      erase_mass_r   <= i_erase_mass;
+      cycle_r        <= this_cycle + 1;
+      if (cells.idle_x) o_rdata <= 'x;
+      else o_rdata <= DATA_W'({$urandom(), $urandom(), $urandom()});
     end else begin
-      o_rdata <= DATA_W'({$urandom(), $urandom(), $urandom()});
+      // read timing
+      if (access_start) begin
+        age = 0;
+        access_addr_r   <= i_addr;
+        access_margin_r <= margin_e'(i_margin);
+        access_start_r  <= this_cycle;
+      end else if (access_continue) begin
+        age = access_age_r + 1;
+      end
+
+      // A reset may cut a read short, so this is only a warning; the access
+      // is abandoned and its data never becomes valid (T_ACC above 2).
+      if (!read && read_r && access_age_r >= 0 && access_age_r < T_ACC - 1)
+        $warning("flash model %0d: read lowered before the end of the access", MACRO_ID);
+
+      if (age == T_ACC - 2) begin
+        if (access_start)
+          o_rdata <= cells.read_access(i_addr, margin_e'(i_margin), this_cycle, T_ACC);
+        else o_rdata <= cells.read_access(access_addr_r, access_margin_r, access_start_r, T_ACC);
+      end else if (cells.idle_x) begin
+        o_rdata <= 'x;
+      end else begin
+        o_rdata <= DATA_W'({$urandom(), $urandom(), $urandom()});
+      end
+
+      // program pulse
+      if (prog && !prog_r) cells.program_begin(i_addr, i_wdata, this_cycle);
+      if (!prog && prog_r) begin
+        cells.program_end(prog_cycles_r, this_cycle - 1);
+        prog_cycles_r <= 0;
+      end else if (prog) begin
+        prog_cycles_r <= (prog_r ? prog_cycles_r : 0) + 1;
+      end
+
+      // erase pulse, split by suspend
+      if (erase && !erase_r) begin
+        erase_addr_r <= i_addr;
+        cells.erase_begin(i_addr, i_erase_mass === 1'b1, this_cycle);
+      end
+      if (erase_active_r && !erase_active) cells.erase_segment(erase_cycles_r, this_cycle - 1);
+      if (erase_active_r && erase && suspend) cells.erase_suspended();
+      if (!erase && erase_r) cells.erase_end(this_cycle - 1);
+      if (erase_active) erase_cycles_r <= (erase_active_r ? erase_cycles_r : 0) + 1;
+      else erase_cycles_r <= 0;
+
+      // recovery time
+      if (o_busy && !pulse_active) cells.recovery_cycles++;
+
+      // stuck-busy fault, armed for the next program fall
+      if (!prog && prog_r && cells.stuck_busy_after_program) begin
+        cells.busy_stuck               = 1'b1;
+        cells.stuck_busy_after_program = 1'b0;
+      end
+      stuck_r        <= cells.busy_stuck;
+
+      read_r         <= read;
+      prog_r         <= prog;
+      erase_r        <= erase;
+      suspend_r      <= suspend;
+      erase_active_r <= erase_active;
+      busy_r         <= o_busy;
+      access_age_r   <= age;
+      addr_r         <= i_addr;
+      wdata_r        <= i_wdata;
+      margin_r       <= i_margin;
+      erase_mass_r   <= i_erase_mass;
+      cycle_r        <= this_cycle + 1;
+      if (!$isunknown({i_read, i_prog, i_erase, i_suspend})) armed_r <= 1'b1;
     end
-
-    // program pulse
-    if (prog && !prog_r) cells.program_begin(i_addr, i_wdata, this_cycle);
-    if (!prog && prog_r) begin
-      cells.program_end(prog_cycles_r, this_cycle - 1);
-      prog_cycles_r <= 0;
-    end else if (prog) begin
-      prog_cycles_r <= (prog_r ? prog_cycles_r : 0) + 1;
-    end
-
-    // erase pulse, split by suspend
-    if (erase && !erase_r) begin
-      erase_addr_r <= i_addr;
-      cells.erase_begin(i_addr, i_erase_mass === 1'b1, this_cycle);
-    end
-    if (erase_active_r && !erase_active) cells.erase_segment(erase_cycles_r, this_cycle - 1);
-    if (erase_active_r && erase && suspend) cells.erase_suspended();
-    if (!erase && erase_r) cells.erase_end(this_cycle - 1);
-    if (erase_active) erase_cycles_r <= (erase_active_r ? erase_cycles_r : 0) + 1;
-    else erase_cycles_r <= 0;
-
-    // recovery time
-    if (o_busy && !pulse_active) cells.recovery_cycles++;
-
-    // stuck-busy fault, armed for the next program fall
-    if (!prog && prog_r && cells.stuck_busy_after_program) begin
-      cells.busy_stuck               = 1'b1;
-      cells.stuck_busy_after_program = 1'b0;
-    end
-    stuck_r        <= cells.busy_stuck;
-
-    read_r         <= read;
-    prog_r         <= prog;
-    erase_r        <= erase;
-    suspend_r      <= suspend;
-    erase_active_r <= erase_active;
-    busy_r         <= o_busy;
-    access_age_r   <= age;
-    addr_r         <= i_addr;
-    wdata_r        <= i_wdata;
-    margin_r       <= i_margin;
-    erase_mass_r   <= i_erase_mass;
-    cycle_r        <= this_cycle + 1;
-    if (!$isunknown({i_read, i_prog, i_erase, i_suspend})) armed_r <= 1'b1;
   end
 
   // ---------------------------------------------------------------------------

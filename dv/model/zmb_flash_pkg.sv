@@ -194,6 +194,10 @@ package zmb_flash_pkg;
     bit                       log_enable;
     bit                       log_reads;
 
+    // Cleared by a testbench whose design starts from random state, and set
+    // once the design has seen a reset edge. While clear, the pins are ignored.
+    bit                       checks_armed;
+
     // stuck-busy fault: busy stays high after the next program pulse falls
     bit                       stuck_busy_after_program;
     bit                       busy_stuck;
@@ -244,6 +248,7 @@ package zmb_flash_pkg;
       expect_violations        = 1'b0;
       log_enable               = 1'b1;
       log_reads                = 1'b1;
+      checks_armed             = 1'b1;
       stuck_busy_after_program = 1'b0;
       busy_stuck               = 1'b0;
       set_widths();

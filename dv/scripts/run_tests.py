@@ -25,6 +25,8 @@ PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
 # A failure may also come inside the message of $fatal
 FAIL_LINE = re.compile(r"TEST FAILED\b.*$", re.MULTILINE)
 TARGET_LINE = re.compile(r"^TARGET .*$", re.MULTILINE)
+# Taken off the plusargs and turned into the options of SIM_RANDOM_INIT
+RANDOM_INIT_ARG = "+RANDOM_INIT="
 
 
 # -----------------------------------------------------------------------------
@@ -39,6 +41,7 @@ class Test:
     plusargs: list
     origin: str
     problem: str = ""
+    random_init: str = ""
 
 
 @dataclass
@@ -75,12 +78,17 @@ def parse_list(root, path):
                                   "fewer than four fields (name, file list, top, seed)"))
                 continue
             test = Test(words[0], words[1], words[2], words[3], words[4:], origin)
+            for word in [word for word in test.plusargs if word.startswith(RANDOM_INIT_ARG)]:
+                test.plusargs.remove(word)
+                test.random_init = word[len(RANDOM_INIT_ARG):]
             if not NAME_PATTERN.match(test.name):
                 test.problem = "test name may hold only letters, digits, '_', '.' and '-'"
             elif not re.fullmatch(r"\d+", test.seed):
                 test.problem = f"seed '{test.seed}' is not a non-negative integer"
             elif any(not word.startswith("+") for word in test.plusargs):
                 test.problem = "words after the seed must be plusargs (+name or +name=value)"
+            elif RANDOM_INIT_ARG in line and not NAME_PATTERN.match(test.random_init):
+                test.problem = f"{RANDOM_INIT_ARG} must name the module that starts from random state"
             tests.append(test)
     return tests
 
@@ -116,16 +124,27 @@ def load_known(root, path):
 # -----------------------------------------------------------------------------
 # Command lines
 # -----------------------------------------------------------------------------
-def expand_template(template, test):
+def expand_template(template, test, random_init=None):
+    """Fill a template. A random-start test gets random_init (default
+    $SIM_RANDOM_INIT) filled in ahead of its plusargs."""
+    if random_init is None:
+        random_init = os.environ.get("SIM_RANDOM_INIT", "")
+    start_words = []
+    if test.random_init:
+        start_words = [word.replace("{seed}", test.seed).replace("{dut}", test.random_init)
+                       for word in shlex.split(random_init)]
+
     words = []
     for word in shlex.split(template):
         if word == "{plusargs}":
+            words.extend(start_words)
+            start_words = []
             words.extend(test.plusargs)
         else:
             words.append(word.replace("{files}", test.file_list)
                              .replace("{top}", test.top)
                              .replace("{seed}", test.seed))
-    return words
+    return words + start_words
 
 
 # -----------------------------------------------------------------------------
@@ -233,6 +252,12 @@ def run_test(test, root, template, log_dir, timeout):
 
     if not os.path.isfile(os.path.join(root, test.file_list)):
         outcome.reason = f"file list {test.file_list} is missing ({test.origin})"
+        with open(log_path, "w", encoding="utf-8") as log:
+            log.write(outcome.reason + "\n")
+        return outcome
+
+    if test.random_init and not os.environ.get("SIM_RANDOM_INIT"):
+        outcome.reason = f"random start state asked for, but SIM_RANDOM_INIT is not set ({test.origin})"
         with open(log_path, "w", encoding="utf-8") as log:
             log.write(outcome.reason + "\n")
         return outcome
