@@ -2854,4 +2854,54 @@ module tb_shared_top;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Flash model arming
+  // ---------------------------------------------------------------------------
+  // The design may start from random state, so the models ignore their pins
+  // until one clock edge has seen i_rst_n low. They are armed between edges to
+  // avoid a race with the model's own clock process.
+  initial begin
+    for (int m = 0; m < N_MACROS; m++) begin
+      wait (zmb_flash_pkg::flash_macros[m] != null);
+      zmb_flash_pkg::flash_macros[m].checks_armed = 1'b0;
+    end
+    @(posedge clk iff rst_n === 1'b0);
+    @(negedge clk);
+    for (int m = 0; m < N_MACROS; m++) zmb_flash_pkg::flash_macros[m].checks_armed = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // Placed last so that the random streams of the processes above do not move
+  tb_shared_cover #(
+      .N_MACROS(N_MACROS)
+  ) u_cover (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (apb_bus.psel),
+      .penable         (apb_bus.penable),
+      .pwrite          (apb_bus.pwrite),
+      .paddr           (apb_bus.paddr),
+      .pwdata          (apb_bus.pwdata),
+      .prdata          (apb_bus.prdata),
+      .pready          (apb_bus.pready),
+      .pslverr         (apb_bus.pslverr),
+      .hsel            (ahb_bus.hsel),
+      .haddr           (ahb_bus.haddr),
+      .htrans          (ahb_bus.htrans),
+      .hwrite          (ahb_bus.hwrite),
+      .hready          (ahb_bus.hready),
+      .hreadyout       (ahb_bus.hreadyout),
+      .hresp           (ahb_bus.hresp),
+      .flash_addr      (flash_addr),
+      .flash_read      (flash_read),
+      .flash_margin    (flash_margin),
+      .flash_prog      (flash_prog),
+      .flash_erase     (flash_erase),
+      .flash_erase_mass(flash_erase_mass),
+      .flash_suspend   (flash_suspend),
+      .flash_busy      (flash_busy)
+  );
+
 endmodule

@@ -188,44 +188,49 @@ module tb_dedicated_top;
   // Invariant monitors
   // ---------------------------------------------------------------------------
   logic                      rst_sampled;
+  logic                      reset_seen;
   logic [N_MACROS-1:0]       busy_last;
   logic [N_MACROS-1:0][16:0] addr_last;
   logic [N_MACROS-1:0][71:0] wdata_last;
   logic [N_MACROS-1:0][ 1:0] margin_last;
   logic [N_MACROS-1:0]       suspend_last;
 
+  // The design may start from random state, so its outputs are checked from
+  // the edge after the first reset edge
   always @(posedge clk) begin
-    if (!rst_n && sys_ready === 1'b1) error("system port ready while i_rst_n is low");
-    if (sys_valid && sys_ready && rst_n) sys_accepted++;
-    if (sys_rsp_valid === 1'b1) begin
-      sys_responses++;
-      if (sys_responses > sys_accepted) error("system port response without a command");
-    end
+    if (reset_seen === 1'b1) begin
+      if (!rst_n && sys_ready === 1'b1) error("system port ready while i_rst_n is low");
+      if (sys_valid && sys_ready && rst_n) sys_accepted++;
+      if (sys_rsp_valid === 1'b1) begin
+        sys_responses++;
+        if (sys_responses > sys_accepted) error("system port response without a command");
+      end
 
-    for (int m = 0; m < N_MACROS; m++) begin
-      automatic bit in_reset = (rst_sampled === 1'b0) || !wrapper_rst_n[m];
-      automatic bit link_reset = (rst_sampled === 1'b1) && !wrapper_rst_n[m];
+      for (int m = 0; m < N_MACROS; m++) begin
+        automatic bit in_reset = (rst_sampled === 1'b0) || !wrapper_rst_n[m];
+        automatic bit link_reset = (rst_sampled === 1'b1) && !wrapper_rst_n[m];
 
-      // one op outstanding
-      if (flash_read[m] && (flash_prog[m] || (flash_erase[m] && !flash_suspend[m])))
-        error($sformatf("macro %0d: read during a pulse", m));
-      if (flash_prog[m] && flash_erase[m])
-        error($sformatf("macro %0d: program and erase together", m));
+        // one op outstanding
+        if (flash_read[m] && (flash_prog[m] || (flash_erase[m] && !flash_suspend[m])))
+          error($sformatf("macro %0d: read during a pulse", m));
+        if (flash_prog[m] && flash_erase[m])
+          error($sformatf("macro %0d: program and erase together", m));
 
-      // pins in reset
-      // The functional port may keep a parked erase through a link reset, so
-      // only an applied pulse counts there.
-      if (rst_sampled === 1'b0 && (flash_prog[m] || flash_erase[m] || flash_erase_mass[m]))
-        error($sformatf("macro %0d: strobe high after a reset edge", m));
-      if (link_reset && (flash_prog[m] || (flash_erase[m] && !flash_suspend[m])))
-        error($sformatf("macro %0d: pulse applied after a link reset edge", m));
-      if ((rst_sampled === 1'b0) && flash_read[m])
-        error($sformatf("macro %0d: read high after a reset edge", m));
-      if (in_reset && busy_last[m] &&
-          (flash_addr[m] !== addr_last[m] || flash_wdata[m] !== wdata_last[m] ||
-           flash_margin[m] !== margin_last[m] || flash_suspend[m] !== suspend_last[m]))
-        error($sformatf("macro %0d: address, data, margin or suspend moved in reset while busy", m
-              ));
+        // pins in reset
+        // The functional port may keep a parked erase through a link reset, so
+        // only an applied pulse counts there.
+        if (rst_sampled === 1'b0 && (flash_prog[m] || flash_erase[m] || flash_erase_mass[m]))
+          error($sformatf("macro %0d: strobe high after a reset edge", m));
+        if (link_reset && (flash_prog[m] || (flash_erase[m] && !flash_suspend[m])))
+          error($sformatf("macro %0d: pulse applied after a link reset edge", m));
+        if ((rst_sampled === 1'b0) && flash_read[m])
+          error($sformatf("macro %0d: read high after a reset edge", m));
+        if (in_reset && busy_last[m] &&
+            (flash_addr[m] !== addr_last[m] || flash_wdata[m] !== wdata_last[m] ||
+             flash_margin[m] !== margin_last[m] || flash_suspend[m] !== suspend_last[m]))
+          error($sformatf("macro %0d: address, data, margin or suspend moved in reset while busy", m
+                ));
+      end
     end
 
     rst_sampled  <= rst_n;
@@ -234,6 +239,7 @@ module tb_dedicated_top;
     wdata_last   <= flash_wdata;
     margin_last  <= flash_margin;
     suspend_last <= flash_suspend;
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -1398,6 +1404,22 @@ module tb_dedicated_top;
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flash model arming
+  // ---------------------------------------------------------------------------
+  // The design may start from random state, so the models ignore their pins
+  // until one clock edge has seen i_rst_n low. They are armed between edges to
+  // avoid a race with the model's own clock process.
+  initial begin
+    for (int m = 0; m < N_MACROS; m++) begin
+      wait (zmb_flash_pkg::flash_macros[m] != null);
+      zmb_flash_pkg::flash_macros[m].checks_armed = 1'b0;
+    end
+    @(posedge clk iff rst_n === 1'b0);
+    @(negedge clk);
+    for (int m = 0; m < N_MACROS; m++) zmb_flash_pkg::flash_macros[m].checks_armed = 1'b1;
   end
 
 endmodule

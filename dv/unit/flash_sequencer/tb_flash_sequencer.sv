@@ -70,6 +70,7 @@ module tb_flash_sequencer;
   logic         halted;
   logic         result_valid;
   result_t      result;
+  flash_req_t   dut_pins;
   flash_req_t   seq_pins;
   flash_rsp_t   macro_rsp;
   logic         preempt;
@@ -107,12 +108,18 @@ module tb_flash_sequencer;
       .i_halted        (halted),
       .o_result_valid  (result_valid),
       .o_result        (result),
-      .o_flash         (seq_pins),
+      .o_flash         (dut_pins),
       .i_flash         (macro_rsp),
       .i_preempt       (preempt),
       .o_yield         (yield),
       .o_busy          (seq_busy)
   );
+
+  // The design may start from random state, so the macro model and the checks
+  // see its pins low until the first reset edge.
+  logic reset_seen = 1'b0;
+
+  assign seq_pins = reset_seen ? dut_pins : '0;
 
   // ---------------------------------------------------------------------------
   // Failure reporting
@@ -1076,5 +1083,60 @@ module tb_flash_sequencer;
     $display("TEST PASSED");
     $finish;
   end
+
+  // Kept last, so that the random streams of the processes above do not move
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic result_taken;
+
+  assign result_taken = rst_n && result_valid && !diag_busy;
+
+  cover_program_pass_one :
+  cover property (@(posedge clk) result_taken && result.kind == RES_PROGRAM && !result.fail &&
+                  result.pulses == 1);
+  cover_program_pass_several :
+  cover property (@(posedge clk) result_taken && result.kind == RES_PROGRAM && !result.fail &&
+                  result.pulses > 1);
+  cover_program_exhausted :
+  cover property (@(posedge clk) result_taken && result.kind == RES_PROGRAM && result.fail);
+  cover_erase_exhausted :
+  cover property (@(posedge clk) result_taken && result.kind == RES_ERASE && result.fail);
+  cover_over_erase_repaired :
+  cover property (@(posedge clk) result_taken && result.kind == RES_REPAIRED);
+  cover_over_erase_exhausted :
+  cover property (@(posedge clk) result_taken && result.kind == RES_OVER_ERASE && result.fail);
+
+  // Sweep reads around each erase pulse
+  addr_t sweep_last_addr;
+  addr_t sweep_resume_addr;
+  int    sweep_reads = 0;
+  int    sweep_reads_before = 0;
+  logic  sweep_first = 1'b0;
+  logic  sweep_read;
+  logic  erase_rise;
+
+  assign sweep_read = rst_n && read_start && !yield && m_margin == MARGIN_ERASE_VERIFY;
+  assign erase_rise = rst_n && seq_pins.erase && !erase_q;
+
+  always @(posedge clk) begin
+    if (erase_rise) begin
+      sweep_resume_addr  <= sweep_last_addr;
+      sweep_reads_before <= sweep_reads;
+      sweep_reads        <= 0;
+      sweep_first        <= 1'b1;
+    end else if (sweep_read) begin
+      sweep_last_addr <= m_addr;
+      sweep_reads     <= sweep_reads + 1;
+      sweep_first     <= 1'b0;
+    end
+  end
+
+  // A sweep that passed at least one word and then resumes at its last read
+  cover_erase_resume_at_fail :
+  cover property (@(posedge clk) sweep_read && sweep_first && sweep_reads_before > 1 &&
+                  m_addr == sweep_resume_addr);
 
 endmodule

@@ -770,8 +770,17 @@ endtask
 // -----------------------------------------------------------------------------
 // Preemption
 // -----------------------------------------------------------------------------
+localparam int PREEMPT_MIN_ROUNDS = 3;
+localparam int PREEMPT_MAX_ROUNDS = 24;
+
+function automatic bit all_cases_hit();
+  for (int kind = 0; kind < HIT_KINDS; kind++) if (hits[kind] == 0) return 1'b0;
+  return 1'b1;
+endfunction
+
 task automatic test_preempt_random();
   queue_op_t ops[$];
+  int rounds;
   int sector;
   int base;
   int a;
@@ -791,7 +800,12 @@ task automatic test_preempt_random();
   arb_rate       = 40;
   arb_pulse_rate = 120;
   arb_keep_max   = 3;
-  for (int round = 0; round < 3; round++) begin
+  // Rounds run until every case is hit, because soft program windows are rare
+  rounds = 0;
+  while (rounds < PREEMPT_MIN_ROUNDS || !all_cases_hit()) begin
+    if (rounds == PREEMPT_MAX_ROUNDS)
+      fail($sformatf("preemption cases still missing after %0d rounds", rounds));
+    rounds++;
     sector = $urandom_range(SECTORS - 1);
     base   = sector * SECTOR_WORDS;
     ops.delete();
@@ -813,8 +827,8 @@ task automatic test_preempt_random();
   arb_pulse_rate = 0;
   wait_cycles(50);
   finish_checks();
-  $display("functional reads %0d, split program pulses %0d, suspends %0d, worst wait %0d",
-           arb_reads, splits, suspends, arb_worst);
+  $display("rounds %0d, functional reads %0d, split program pulses %0d, suspends %0d, worst wait %0d",
+           rounds, arb_reads, splits, suspends, arb_worst);
   $display("requests in read %0d, sweep %0d, program %0d, soft %0d, erase %0d, recovery %0d",
            hits[HIT_READ], hits[HIT_SWEEP], hits[HIT_PROGRAM], hits[HIT_SOFT], hits[HIT_ERASE],
            hits[HIT_RECOVERY]);

@@ -688,4 +688,22 @@ module tb_result_diag;
     $finish;
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // A failing record valid in cycle c is pushed into the log in cycle c+1
+  logic push_cycle = 1'b0;
+
+  always @(posedge clk) begin
+    automatic fail_type_e fail_type;
+    push_cycle <= rst_n && result_valid && diag_model::is_fail(result, fail_type);
+  end
+
+  cover_log_push_pop :
+  cover property (@(posedge clk) rst_n && push_cycle && log_pop);
+  cover_log_clear_push :
+  cover property (@(posedge clk) rst_n && push_cycle && log_clear);
+  cover_err_read_on_fail :
+  cover property (@(posedge clk) rst_n && push_cycle && read && read_addr == REG_ERR_ADDR);
+
 endmodule
