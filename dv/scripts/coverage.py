@@ -319,15 +319,20 @@ class FileCoverage:
     branches: dict = field(default_factory=dict)
 
 
-def collect(points, rtl_files):
+def collect(points, rtl_files, covers):
     """Line and branch hit counts of each RTL file, summed over instances.
 
     A line is covered when any statement block that holds it ran. Branches
-    are the arms of if and ?: and the items of case statements.
+    are the arms of if and ?: and the items of case statements. Counts of
+    the testbench cover statements go to covers, by file and label.
     """
     files = {path: FileCoverage() for path in rtl_files}
     for fields, count in points:
         path = fields["f"]
+        if fields["t"] == "user":
+            key = (path, fields["o"])
+            covers[key] = covers.get(key, 0) + count
+            continue
         if path not in files:
             continue
         entry = files[path]
@@ -462,17 +467,27 @@ def load_points(root, path, problems):
             for origin, words in read_entries(root, path, problems, 3)]
 
 
-def check_points(root, files, points, problems):
+def check_points(root, files, covers, points, problems):
     """A cover point is hit when the line that holds its text ran.
 
     On a line that opens an if, a case item or a ?: operator, the taken arm
     counts instead of the line. A point whose file is '-' is not measured
     yet, and its text says why. A file written as path:N takes the N-th line
-    that holds the text.
+    that holds the text. A file outside the RTL names a testbench, and its
+    text the label of a cover statement there.
     """
     for point in points:
         if point.path == "-":
             point.detail = f"not measured: {point.text}"
+            continue
+        if not point.path.startswith("rtl/"):
+            counts = [count for (path, label), count in covers.items()
+                      if path == point.path and label == point.text]
+            if not counts:
+                problems.append(f"{point.origin}: no cover statement {point.text} in {point.path}")
+                continue
+            point.hit = sum(counts) > 0
+            point.detail = f"{point.path} {point.text} counted {sum(counts)} times"
             continue
         path, _, occurrence = point.path.partition(":")
         entry = files.get(path)
@@ -692,7 +707,8 @@ def main():
 
     # Coverage of the RTL files
     rtl_files = sorted(os.path.relpath(path, root) for path in glob.glob(os.path.join(root, RTL_GLOB)))
-    files = collect(points, rtl_files)
+    covers = {}
+    files = collect(points, rtl_files, covers)
     for name in list(files):
         if files[name].lines or files[name].branches:
             continue
@@ -710,9 +726,11 @@ def main():
     write_uncovered(root, files, os.path.join(out_dir, "uncovered.txt"))
     cover_points = load_points(root, args.points, problems)
     if args.filter:
+        measured = {path for path, _ in covers}
         cover_points = [point for point in cover_points
-                        if point.path == "-" or point.path.partition(":")[0] in files]
-    check_points(root, files, cover_points, problems)
+                        if point.path == "-" or point.path.partition(":")[0] in files
+                        or point.path in measured]
+    check_points(root, files, covers, cover_points, problems)
 
     rows, line_percent, branch_percent, met = summarize(files, args.limit)
     missed_points = [point for point in cover_points if not point.hit]
