@@ -45,7 +45,7 @@ include tools/synth.mk
 # Formal proofs of the units at small sizes
 include formal/formal.mk
 
-# Line and branch coverage, run outside CI
+# Line and branch coverage
 include tools/coverage.mk
 
 .PHONY: help lint test elab mutants mutants-draw clean
@@ -63,7 +63,7 @@ help:
 	@echo "                   draw mutant rows for units not yet drawn"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
 	@echo "make formal        formal proofs of the units at small sizes"
-	@echo "make coverage      line and branch coverage of the RTL over every test (not in CI)"
+	@echo "make coverage      line and branch coverage of the RTL and the cover points"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
 	@echo "make campaign      full fault campaign on the dedicated build (not in CI)"
 	@echo "make clean         remove $(BUILD_DIR)/"

@@ -183,3 +183,16 @@ _progress                                                       48 cycles withou
 
 The arbiter's read latency and its watchdog are not proved. The progress
 proof is bounded and covers ops taken up to cycle 31.
+
+7 Coverage
+==========
+
+``make coverage`` builds every testbench under Verilator with line and branch
+coverage and the testbenches' cover statements, runs every registered test
+on its seed, and merges the data of the passing tests. It passes when the RTL
+reaches 90% of its lines and 90% of its branches and every cover point of
+section 5 is hit. ``dv/coverage_points.list`` maps each point to its cover
+statements, and ``dv/coverage_waivers.list`` holds the seven excluded lines,
+each with its reason. A failed build, a missing data file, a failing test or
+a waiver that no longer matches fails the target. The last run measured
+99.6% of the lines and 99.4% of the branches, with all 19 points hit.

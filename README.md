@@ -64,6 +64,7 @@ small test geometry (4 sectors of 8 rows of 4 words) unless stated.
 | ROM March run time, one macro | 1.02 x model time | 1.0030 | `make test` (campaign_rom_run_time) |
 | ROM March run time, four macros, slowest per element | 1.02 x model time | 1.0039 | `make test` (dedicated_rom_run_time) |
 | Fault detection, 2,000 single faults | 98% | 99.95% (one GPD miss) | `make test` (campaign_shared), `make campaign` |
+| Line and branch coverage of the RTL | 90% | 99.6% of lines, 99.4% of branches, 19 of 19 cover points | `make coverage` |
 | Clock, full-size shared build | 64 MHz, slow corner | +0.030 ns worst setup slack, 29,914 cells, 5,943 flops, 502,830 um2 | `make synth` |
 | Clock, full-size dedicated build | 64 MHz, slow corner | +0.581 ns worst setup slack, 115,074 cells, 23,678 flops, 1,969,363 um2 | `make synth` |
 
@@ -84,10 +85,9 @@ No test fails in `make test`.
 
 | Item | State |
 |---|---|
-| Coverage | `make coverage`: 99.6% of RTL lines and 99.4% of branches after seven exclusions, but FAIL: 15 of the 19 cover points are not measured yet, and one test fails under Verilator. Not in CI yet. |
+| Cover points | Some of the 19 cover points are measured from the ports and are wider than the point they stand for. |
 | Layout | `make pnr` (place and route at both corners, equivalence of the routed netlist, gate-level reset test) is not set up. A release needs it. |
 | Hold timing | Not checked, because synthesis times setup only. |
-| Random initial state | Run by hand only, not from the test lists. |
 | Fault campaign | One GPD fault of 2,000 is missed (bits of one word that differ only in index bit 5). |
 | T_ACC | Only 2 and 3 are simulated. |
 | Formal | Sequencer progress is bounded (depth 80). Arbiter latency and watchdog are not proved. |
@@ -113,8 +113,8 @@ No test fails in `make test`.
 
 ## Use
 
-The test command is `make lint test elab mutants formal`, which `.ci/run` runs
-from a fresh clone. `make help` lists every target. The design tools and their
+The test command is `make lint test elab mutants formal coverage`, which
+`.ci/run` runs from a fresh clone. `make help` lists every target. The design tools and their
 versions, and which tool runs each step, are listed in `tools/README.rst`.
 
 | Target | What it does |
@@ -124,6 +124,7 @@ versions, and which tool runs each step, are listed in `tools/README.rst`.
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The committed mutant table against its tests |
 | `make formal` | Formal proofs of the units at small sizes |
+| `make coverage` | Line and branch coverage of the RTL over every test, and the cover points |
 | `make synth` | Full-size synthesis and timing of each shipped build (not in CI) |
 | `make model` | Protocol models (not in CI, needs the Debian package rumur) |
 | `make campaign` | The full fault campaign on the dedicated build (not in CI) |
