@@ -1,0 +1,19 @@
+# =============================================================================
+# builds.mk: builds taken through layout
+# =============================================================================
+
+# Each build names its top, its file list and the top parameters that differ
+# from the shipped defaults, as NAME=VALUE words. The shared build is laid out
+# at full size. The dedicated build has 115,074 cells at full size, past the
+# 40,000 at which a block is laid out reduced, so it keeps one macro port and
+# the full macro geometry: every unit is present, and only the per-macro
+# wrappers and links are fewer.
+PNR_BUILDS := shared dedicated
+
+PNR_TOP_shared        := zmb_shared_top
+PNR_FILES_shared      := rtl/shared.f
+PNR_PARAMETERS_shared :=
+
+PNR_TOP_dedicated        := zmb_dedicated_top
+PNR_FILES_dedicated      := rtl/dedicated.f
+PNR_PARAMETERS_dedicated := N_MACROS=1
