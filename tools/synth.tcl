@@ -5,9 +5,11 @@
 # -----------------------------------------------------------------------------
 # Arguments
 # -----------------------------------------------------------------------------
-# Words are name=value pairs. Every name below must be given once.
+# Words are name=value pairs. Every required name must be given once. The
+# optional ones set top parameters (NAME=VALUE words), keep the inner stages
+# for the equivalence check, and move the netlist.
 set required {top files sdc liberty tech_lef cell_lef dont_use tie_high tie_low reset threads out}
-array set arg {}
+array set arg {parameters {} stages {} netlist {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "synth.tcl: malformed argument '$word', expected name=value"
@@ -69,13 +71,23 @@ set_design_rules -same_polarity
 # -----------------------------------------------------------------------------
 # Design and constraints
 # -----------------------------------------------------------------------------
+foreach parameter $arg(parameters) {
+  if {![regexp {^[A-Z_][A-Z0-9_]*=[^=]+$} $parameter]} {
+    error "synth.tcl: malformed top parameter '$parameter', expected NAME=VALUE"
+  }
+  read_rtl -parameter $parameter
+}
 read_rtl -top $arg(top) {*}$sources
 read_sdc $arg(sdc)
 
 # -----------------------------------------------------------------------------
 # Synthesis and reports
 # -----------------------------------------------------------------------------
-synthesize
+if {$arg(stages) ne ""} {
+  synthesize -stages $arg(stages)
+} else {
+  synthesize
+}
 
 report_results > $arg(out)/results.rpt
 report_estimate -path_count 4 > $arg(out)/estimate.rpt
@@ -84,4 +96,8 @@ report_checks -path_count 1000 -digits 3 -format end > $arg(out)/setup_ends.rpt
 report_cell_usage -flat > $arg(out)/cells.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $arg(out)/design_rules.rpt
 
-write_netlist $arg(out)/$arg(top).v
+if {$arg(netlist) ne ""} {
+  write_netlist $arg(netlist)
+} else {
+  write_netlist $arg(out)/$arg(top).v
+}
