@@ -100,7 +100,7 @@ pnr-layout: $(addprefix pnr-layout-,$(PNR_BUILDS))
 
 pnr-report:
 	$(PYTHON) pnr/summary.py --root $(PNR_DIR) --platform $(PNR_PLATFORM) \
-	  --corners '$(PNR_CORNERS)' $(PNR_BUILDS)
+	  --corners '$(PNR_CORNERS)' --clock-mhz $(PNR_CLOCK_MHZ) $(PNR_BUILDS)
 
 # The equivalence check (pnr-equiv) and the gate-level test (pnr-gate) come
 # from an include of their own. A pattern rule gives way to any explicit rule,
