@@ -42,6 +42,9 @@ export SIM_RANDOM_INIT
 # Full-size synthesis, run outside CI
 include tools/synth.mk
 
+# Layout of the builds at two corners, run outside CI
+include tools/pnr.mk
+
 # Formal proofs of the units at small sizes
 include formal/formal.mk
 
@@ -62,6 +65,9 @@ help:
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
+	@echo "make pnr           layout of every build at both corners and its checks (not in CI)"
+	@echo "make pnr-layout    synthesis and layout of every build; pnr-layout-BUILD for one"
+	@echo "make pnr-report    figures and pass criteria of the layouts"
 	@echo "make formal        formal proofs of the units at small sizes"
 	@echo "make coverage      line and branch coverage of the RTL and the cover points"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"

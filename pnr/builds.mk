@@ -17,3 +17,6 @@ PNR_PARAMETERS_shared :=
 PNR_TOP_dedicated        := zmb_dedicated_top
 PNR_FILES_dedicated      := rtl/dedicated.f
 PNR_PARAMETERS_dedicated := N_MACROS=1
+
+# Every build is signed off at the specification's clock
+PNR_CLOCK_MHZ := 64

@@ -98,7 +98,9 @@ budget_outputs {o_done o_fail o_halted}                 0.20  -0.20
 # Exceptions
 # -----------------------------------------------------------------------------
 # None. The reset is synchronous and timed as data, and every path is a
-# single-cycle path of core_clk.
+# single-cycle path of core_clk. The asynchronous reset pins of the flops are
+# tied off, so only data pins are timed at every stage, also before placement
+# while reset nets are still unbuffered.
 
 # -----------------------------------------------------------------------------
 # Completeness
