@@ -82,6 +82,15 @@ pnr-flow-$(1):
 	  tail -n 30 "$$$$build/flow.log" >&2; \
 	  echo "pnr: layout of the $(1) build failed (exit $$$$status), log in $$(PNR_DIR)/$(1)/flow.log" >&2; exit 1; \
 	fi; \
+	status=0; \
+	WIRING_ODB="$$$$results/6_final.odb" \
+	  WIRING_REPORT="$$$$work/reports/$$(PNR_PLATFORM)/$(1)/base/6_wiring.rpt" \
+	  '$$(PNR_ROUTER)' -exit -threads '$$(PNR_THREADS)' tools/pnr_wiring.tcl \
+	  > "$$$$build/wiring.log" 2>&1 || status=$$$$?; \
+	if [ $$$$status -ne 0 ]; then \
+	  tail -n 30 "$$$$build/wiring.log" >&2; \
+	  echo "pnr: wiring check of the $(1) build failed (exit $$$$status)" >&2; exit 1; \
+	fi; \
 	cp "$$$$results/6_final.v" "$$$$build/final.v"; \
 	echo "pnr: routed netlist in $$(PNR_DIR)/$(1)/final.v"
 
