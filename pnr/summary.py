@@ -99,6 +99,14 @@ def parse_paths(path):
     return paths
 
 
+def parse_wiring(path):
+    lines = [line for line in read_lines(path) if line.strip()]
+    match = re.match(r"^wiring_faults (\d+)$", lines[0]) if len(lines) == 1 else None
+    if not match:
+        raise ReportError(f"{path}: no single wiring_faults line")
+    return int(match.group(1))
+
+
 def count_violations(path):
     """Router DRC reports hold one 'violation type' line per marker."""
     if not path.is_file():
@@ -125,6 +133,7 @@ def summarize(root, platform, build, corners, clock_mhz):
     paths = parse_paths(reports / "6_failing_paths.rpt")
     route_drc = count_violations(reports / "5_route_drc.rpt")
     final_drc = count_violations(reports / "6_final_drc.rpt")
+    wiring = parse_wiring(reports / "6_wiring.rpt")
 
     routed = f"{figures['nets_routed']}/{figures['nets_to_route']}"
     rows = []
@@ -132,7 +141,8 @@ def summarize(root, platform, build, corners, clock_mhz):
         setup, hold = figures["corners"][corner]
         rows.append(f"  {build:<10} {corner:<6} {figures['cells']:>7} "
                     f"{figures['area_um2']:>11.0f} {figures['utilization']:>6.1f} "
-                    f"{setup:>8.3f} {hold:>8.3f} {routed:>13} {route_drc:>5} {final_drc:>5}")
+                    f"{setup:>8.3f} {hold:>8.3f} {routed:>13} {wiring:>6} {route_drc:>9} "
+                    f"{final_drc:>9}")
 
     failures = []
     for clock, period in figures["clocks"].items():
@@ -142,6 +152,8 @@ def summarize(root, platform, build, corners, clock_mhz):
     if figures["nets_routed"] != figures["nets_to_route"]:
         unrouted = figures["nets_to_route"] - figures["nets_routed"]
         failures.append(f"{unrouted} nets not routed: {' '.join(figures['open'])}")
+    if wiring:
+        failures.append(f"{wiring} wiring faults (opens, dead ends, rings or joints)")
     if route_drc:
         failures.append(f"{route_drc} DRC violations left by the router")
     if final_drc:
@@ -182,7 +194,8 @@ def main():
 
     lines = [f"Layout at {args.clock_mhz:g} MHz",
              f"  {'build':<10} {'corner':<6} {'cells':>7} {'area um2':>11} {'util %':>6} "
-             f"{'setup ns':>8} {'hold ns':>8} {'routed nets':>13} {'DRC':>5} {'final':>5}"]
+             f"{'setup ns':>8} {'hold ns':>8} {'routed nets':>13} {'opens':>6} "
+             f"{'route DRC':>9} {'final DRC':>9}"]
     details = []
     status = 0
     for build in args.builds:
