@@ -31,6 +31,7 @@ module zmb_apb_regs
     input  logic                           i_wir_refused,
     output logic                           o_reg_write,
     output logic                           o_reg_read,
+    output reg_addr_t                      o_reg_read_addr,
     output reg_addr_t                      o_reg_addr,
     output reg_data_t                      o_reg_wdata,
     input  reg_data_t                      i_reg_rdata,
@@ -68,19 +69,48 @@ module zmb_apb_regs
   localparam int SPARE_HALF_W = 32;
 
   // ---------------------------------------------------------------------------
-  // Decode
+  // Setup phase
+  // ---------------------------------------------------------------------------
+  logic              setup_phase;
+  logic              access_phase;
+  logic [WORD_W-1:0] setup_word;
+  logic              setup_wrapper;
+
+  assign setup_phase   = i_psel & ~i_penable;
+  assign access_phase  = i_psel & i_penable;
+  assign setup_word    = i_paddr[8:2];
+  assign setup_wrapper = i_paddr[11:9] == '0 && setup_word <= WORD_WRAPPER_LAST;
+
+  // The transfer is registered in its setup phase, so the access phase decodes
+  // and writes from flops. These flops have no reset, because a setup phase in
+  // the last reset cycle still leads to a valid access phase, and every use is
+  // gated by PSEL and PENABLE.
+  logic [WORD_W-1:0] word_r;
+  logic              page_zero_r;
+  logic              write_r;
+  logic              full_strobe_r;
+  logic [      31:0] wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (setup_phase) begin
+      word_r        <= setup_word;
+      page_zero_r   <= i_paddr[11:9] == '0;
+      write_r       <= i_pwrite;
+      full_strobe_r <= i_pstrb == 4'hF;
+      wdata_r       <= i_pwdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access phase decode
   // ---------------------------------------------------------------------------
   logic [WORD_W-1:0] word;
   logic              page_zero;
-  logic              setup_phase;
-  logic              access_phase;
   logic              full_strobe;
 
-  assign word         = i_paddr[8:2];
-  assign page_zero    = i_paddr[11:9] == '0;
-  assign setup_phase  = i_psel & ~i_penable;
-  assign access_phase = i_psel & i_penable;
-  assign full_strobe  = i_pstrb == 4'hF;
+  assign word        = word_r;
+  assign page_zero   = page_zero_r;
+  assign full_strobe = full_strobe_r;
 
   logic   is_wrapper;
   logic   is_stage;
@@ -110,7 +140,7 @@ module zmb_apb_regs
   logic spare_write;
   logic write_unmapped;
 
-  assign write_cycle    = access_phase & i_pwrite & i_rst_n & full_strobe;
+  assign write_cycle    = access_phase & write_r & i_rst_n & full_strobe;
   assign spare_locked   = i_locked && i_macro == spare_macro;
   assign spare_write    = write_cycle & is_spare & ~spare_locked;
   assign write_unmapped = ~(is_wrapper | is_stage | is_command | is_irq_enable | is_spare);
@@ -120,12 +150,13 @@ module zmb_apb_regs
   // ---------------------------------------------------------------------------
   element_t stage_r;
 
-  assign o_reg_read  = setup_phase & ~i_pwrite & is_wrapper;
-  assign o_reg_write = write_cycle & is_wrapper;
-  assign o_reg_addr  = reg_addr_t'(word);
-  assign o_reg_wdata = i_pwdata;
-  assign o_wir_write = write_cycle & is_command & i_pwdata[COMMAND_NEW];
-  assign o_wir_data  = stage_r;
+  assign o_reg_read      = setup_phase & ~i_pwrite & setup_wrapper;
+  assign o_reg_read_addr = reg_addr_t'(setup_word);
+  assign o_reg_write     = write_cycle & is_wrapper;
+  assign o_reg_addr      = reg_addr_t'(word);
+  assign o_reg_wdata     = wdata_r;
+  assign o_wir_write     = write_cycle & is_command & wdata_r[COMMAND_NEW];
+  assign o_wir_data      = stage_r;
 
   // ---------------------------------------------------------------------------
   // Local registers
@@ -141,10 +172,10 @@ module zmb_apb_regs
       irq_enable_r <= '0;
     end else begin
       if (write_cycle && is_stage) begin
-        stage_r <= i_pwdata;
+        stage_r <= wdata_r;
       end
       if (write_cycle && is_irq_enable) begin
-        irq_enable_r <= i_pwdata[IRQ_W-1:0];
+        irq_enable_r <= wdata_r[IRQ_W-1:0];
       end
     end
   end
@@ -153,7 +184,7 @@ module zmb_apb_regs
     if (!i_rst_n) begin
       spare_r <= '0;
     end else if (spare_write) begin
-      spare_r[spare_macro][spare_high*SPARE_HALF_W+:SPARE_HALF_W] <= i_pwdata;
+      spare_r[spare_macro][spare_high*SPARE_HALF_W+:SPARE_HALF_W] <= wdata_r;
     end
   end
 
@@ -197,24 +228,46 @@ module zmb_apb_regs
     end
   end
 
-  assign o_prdata = (access_phase && !i_pwrite) ? (is_wrapper ? i_reg_rdata : local_rdata) : '0;
+  // PRDATA comes from flops alone. It keeps the last register read until the
+  // next setup phase, and reads 0 after a write or a reset.
+  logic read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (setup_phase) begin
+      read_r <= ~i_pwrite;
+    end else if (!i_rst_n) begin
+      read_r <= 1'b0;
+    end
+  end
+
+  assign o_prdata = read_r ? (is_wrapper ? i_reg_rdata : local_rdata) : '0;
 
   // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
+  // The wrapper refusals are decoded here from the lock and the registered
+  // word rather than taken from the wrapper's refused flags, which carry the
+  // write strobe and so would put PENABLE deep into PSLVERR. Assertions below
+  // hold the two in step.
+  logic wrapper_refuses;
+  logic command_refused;
   logic write_error;
+
+  assign wrapper_refuses = (reg_addr_t'(word) <= REG_MAX_PULSES) ? i_locked
+                         : (reg_addr_t'(word) != REG_CONTROL);
+  assign command_refused = wdata_r[COMMAND_NEW] & i_locked;
 
   assign write_error = ~full_strobe
                     | write_unmapped
                     | is_info
-                    | (is_wrapper & i_reg_refused)
-                    | (is_command & i_wir_refused)
+                    | (is_wrapper & wrapper_refuses)
+                    | (is_command & command_refused)
                     | (is_spare & spare_locked);
 
   // The error during reset is combinational so that an access phase meeting the
   // reset never completes OKAY
   assign o_pready = 1'b1;
-  assign o_pslverr = access_phase & (~i_rst_n | (i_pwrite & write_error));
+  assign o_pslverr = access_phase & (~i_rst_n | (write_r & write_error));
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -236,6 +289,16 @@ module zmb_apb_regs
   no_write_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_reg_write && !o_wir_write)
   else $error("write issued during reset");
+
+  wrapper_refusal_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_reg_write |-> i_reg_refused == wrapper_refuses)
+  else $error("wrapper refusal differs from the decoded refusal");
+
+  command_refusal_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wir_write |-> i_wir_refused == command_refused)
+  else $error("WIR refusal differs from the decoded refusal");
 
   for (genvar m = 0; m < N_MACROS; m++) begin : g_spare_check
     spare_stable_while_locked :

@@ -58,6 +58,7 @@ module zmb_shared_top
   logic                           wir_refused;
   logic                           reg_write;
   logic                           reg_read;
+  reg_addr_t                      reg_read_addr;
   reg_addr_t                      reg_addr;
   reg_data_t                      reg_wdata;
   reg_data_t                      reg_rdata;
@@ -75,34 +76,35 @@ module zmb_shared_top
       .ROW_BITS   (ROW_BITS),
       .COL_BITS   (COL_BITS)
   ) u_apb_regs (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_psel       (i_psel),
-      .i_penable    (i_penable),
-      .i_pwrite     (i_pwrite),
-      .i_paddr      (i_paddr),
-      .i_pwdata     (i_pwdata),
-      .i_pstrb      (i_pstrb),
-      .i_pprot      (i_pprot),
-      .o_prdata     (o_prdata),
-      .o_pready     (o_pready),
-      .o_pslverr    (o_pslverr),
-      .o_irq        (o_irq),
-      .o_wir_write  (wir_write),
-      .o_wir_data   (wir_data),
-      .i_wir_refused(wir_refused),
-      .o_reg_write  (reg_write),
-      .o_reg_read   (reg_read),
-      .o_reg_addr   (reg_addr),
-      .o_reg_wdata  (reg_wdata),
-      .i_reg_rdata  (reg_rdata),
-      .i_reg_refused(reg_refused),
-      .i_locked     (locked),
-      .i_finish     (finish),
-      .i_error      (error),
-      .i_halted     (halted),
-      .i_macro      (macro),
-      .o_spare_map  (spare_map)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .i_pprot        (i_pprot),
+      .o_prdata       (o_prdata),
+      .o_pready       (o_pready),
+      .o_pslverr      (o_pslverr),
+      .o_irq          (o_irq),
+      .o_wir_write    (wir_write),
+      .o_wir_data     (wir_data),
+      .i_wir_refused  (wir_refused),
+      .o_reg_write    (reg_write),
+      .o_reg_read     (reg_read),
+      .o_reg_read_addr(reg_read_addr),
+      .o_reg_addr     (reg_addr),
+      .o_reg_wdata    (reg_wdata),
+      .i_reg_rdata    (reg_rdata),
+      .i_reg_refused  (reg_refused),
+      .i_locked       (locked),
+      .i_finish       (finish),
+      .i_error        (error),
+      .i_halted       (halted),
+      .i_macro        (macro),
+      .o_spare_map    (spare_map)
   );
 
   // ---------------------------------------------------------------------------
@@ -121,27 +123,28 @@ module zmb_shared_top
       .T_ACC         (T_ACC),
       .WATCHDOG_LIMIT(WATCHDOG_LIMIT)
   ) u_wrapper (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_wir_write  (wir_write),
-      .i_wir_data   (wir_data),
-      .o_wir_refused(wir_refused),
-      .i_reg_write  (reg_write),
-      .i_reg_read   (reg_read),
-      .i_reg_addr   (reg_addr),
-      .i_reg_wdata  (reg_wdata),
-      .o_reg_rdata  (reg_rdata),
-      .o_reg_refused(reg_refused),
-      .i_spare_map  (spare_map),
-      .o_locked     (locked),
-      .o_finish     (finish),
-      .o_error      (error),
-      .o_halted     (halted),
-      .o_macro      (macro),
-      .o_flash      (test_flash),
-      .i_flash      (test_response),
-      .i_preempt    (test_preempt),
-      .o_yield      (test_yield)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wir_write    (wir_write),
+      .i_wir_data     (wir_data),
+      .o_wir_refused  (wir_refused),
+      .i_reg_write    (reg_write),
+      .i_reg_read     (reg_read),
+      .i_reg_read_addr(reg_read_addr),
+      .i_reg_addr     (reg_addr),
+      .i_reg_wdata    (reg_wdata),
+      .o_reg_rdata    (reg_rdata),
+      .o_reg_refused  (reg_refused),
+      .i_spare_map    (spare_map),
+      .o_locked       (locked),
+      .o_finish       (finish),
+      .o_error        (error),
+      .o_halted       (halted),
+      .o_macro        (macro),
+      .o_flash        (test_flash),
+      .i_flash        (test_response),
+      .i_preempt      (test_preempt),
+      .o_yield        (test_yield)
   );
 
   // ---------------------------------------------------------------------------

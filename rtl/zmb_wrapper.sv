@@ -20,6 +20,7 @@ module zmb_wrapper
     output logic                            o_wir_refused,
     input  logic                            i_reg_write,
     input  logic                            i_reg_read,
+    input  reg_addr_t                       i_reg_read_addr,
     input  reg_addr_t                       i_reg_addr,
     input  reg_data_t                       i_reg_wdata,
     output reg_data_t                       o_reg_rdata,
@@ -55,9 +56,9 @@ module zmb_wrapper
   assign is_config = i_reg_addr <= REG_CONFIG_LAST;
   assign is_control = i_reg_addr == REG_CONTROL;
 
-  assign is_diag    = (i_reg_addr >= REG_ERR_ADDR && i_reg_addr <= REG_OVERFLOW)
-                   || (i_reg_addr >= REG_LOG_ADDR && i_reg_addr <= REG_LOG_EXP2)
-                   || (i_reg_addr >= REG_HIST_BASE && i_reg_addr <= REG_HIST_LAST);
+  assign is_diag    = (i_reg_read_addr >= REG_ERR_ADDR && i_reg_read_addr <= REG_OVERFLOW)
+                   || (i_reg_read_addr >= REG_LOG_ADDR && i_reg_read_addr <= REG_LOG_EXP2)
+                   || (i_reg_read_addr >= REG_HIST_BASE && i_reg_read_addr <= REG_HIST_LAST);
 
   // ---------------------------------------------------------------------------
   // Write acceptance
@@ -322,7 +323,7 @@ module zmb_wrapper
       .i_log_clear   (log_clear_pulse),
       .i_hist_clear  (hist_clear_pulse),
       .i_read        (i_reg_read),
-      .i_read_addr   (i_reg_addr),
+      .i_read_addr   (i_reg_read_addr),
       .o_read_data   (diag_read_data),
       .o_busy        (diag_busy),
       .o_halted      (diag_halted),
@@ -372,7 +373,7 @@ module zmb_wrapper
 
   always_comb begin
     own_rdata = '0;
-    case (i_reg_addr)
+    case (i_reg_read_addr)
       REG_START_ADDR:     own_rdata[ADDR_W-1:0] = start_addr_r;
       REG_SIZE:           own_rdata[SECTOR_COUNT_W-1:0] = size_r;
       REG_MACRO:          own_rdata[MACRO_W-1:0] = macro_r;

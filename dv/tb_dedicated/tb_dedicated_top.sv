@@ -154,7 +154,7 @@ module tb_dedicated_top;
       .i_wir_data   (i_wir_data),
       .o_wir_refused(o_wir_refused),
       .i_reg_read   (i_reg_read),
-      .i_reg_addr   (i_reg_addr),
+      .i_reg_addr   (i_reg_read_addr),
       .o_reg_rdata  (o_reg_rdata),
       .o_locked     (o_locked),
       .o_finish     (o_finish)

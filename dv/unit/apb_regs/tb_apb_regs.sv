@@ -36,6 +36,7 @@ module tb_apb_regs;
   logic                           wir_refused;
   logic                           reg_write;
   logic                           reg_read;
+  reg_addr_t                      reg_read_addr;
   reg_addr_t                      reg_addr;
   reg_data_t                      reg_wdata;
   reg_data_t                      reg_rdata;
@@ -53,41 +54,43 @@ module tb_apb_regs;
       .ROW_BITS   (ROW_BITS),
       .COL_BITS   (COL_BITS)
   ) dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .i_pstrb      (pstrb),
-      .i_pprot      (pprot),
-      .o_prdata     (prdata),
-      .o_pready     (pready),
-      .o_pslverr    (pslverr),
-      .o_irq        (irq),
-      .o_wir_write  (wir_write),
-      .o_wir_data   (wir_data),
-      .i_wir_refused(wir_refused),
-      .o_reg_write  (reg_write),
-      .o_reg_read   (reg_read),
-      .o_reg_addr   (reg_addr),
-      .o_reg_wdata  (reg_wdata),
-      .i_reg_rdata  (reg_rdata),
-      .i_reg_refused(reg_refused),
-      .i_locked     (locked),
-      .i_finish     (finish),
-      .i_error      (error),
-      .i_halted     (halted),
-      .i_macro      (macro),
-      .o_spare_map  (spare_map)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_psel         (psel),
+      .i_penable      (penable),
+      .i_pwrite       (pwrite),
+      .i_paddr        (paddr),
+      .i_pwdata       (pwdata),
+      .i_pstrb        (pstrb),
+      .i_pprot        (pprot),
+      .o_prdata       (prdata),
+      .o_pready       (pready),
+      .o_pslverr      (pslverr),
+      .o_irq          (irq),
+      .o_wir_write    (wir_write),
+      .o_wir_data     (wir_data),
+      .i_wir_refused  (wir_refused),
+      .o_reg_write    (reg_write),
+      .o_reg_read     (reg_read),
+      .o_reg_read_addr(reg_read_addr),
+      .o_reg_addr     (reg_addr),
+      .o_reg_wdata    (reg_wdata),
+      .i_reg_rdata    (reg_rdata),
+      .i_reg_refused  (reg_refused),
+      .i_locked       (locked),
+      .i_finish       (finish),
+      .i_error        (error),
+      .i_halted       (halted),
+      .i_macro        (macro),
+      .o_spare_map    (spare_map)
   );
 
   // ---------------------------------------------------------------------------
   // Wrapper port model
   // ---------------------------------------------------------------------------
-  // Read data carries a running count, so a missing or doubled read shows up
-  logic      wrapper_refuse;
+  // Read data carries a running count, so a missing or doubled read shows up.
+  // Refusals follow the wrapper: configuration words while locked, and every
+  // word but CONTROL that is not a configuration word.
   int        wrapper_reads;
   int        wrapper_writes;
   int        wir_loads;
@@ -99,12 +102,16 @@ module tb_apb_regs;
     return {count[15:0], 10'h2A5, addr};
   endfunction
 
-  assign reg_refused = reg_write & wrapper_refuse;
+  function automatic logic wrapper_refusal(reg_addr_t addr, logic is_locked);
+    return (addr <= REG_MAX_PULSES) ? is_locked : (addr != REG_CONTROL);
+  endfunction
+
+  assign reg_refused = reg_write & wrapper_refusal(reg_addr, locked);
   assign wir_refused = wir_write & locked;
 
   always @(posedge clk) begin
     if (reg_read) begin
-      reg_rdata     <= wrapper_value(reg_addr, wrapper_reads + 1);
+      reg_rdata     <= wrapper_value(reg_read_addr, wrapper_reads + 1);
       wrapper_reads <= wrapper_reads + 1;
     end
     if (reg_write) begin
@@ -218,7 +225,7 @@ module tb_apb_regs;
     expect_value("setup read pulse", 64'(reg_read), 64'(!write && is_wrapper));
     expect_value("setup write pulse", 64'(reg_write), 64'd0);
     expect_value("setup WIR write", 64'(wir_write), 64'd0);
-    if (reg_read) expect_value("setup read address", 64'(reg_addr), 64'(word));
+    if (reg_read) expect_value("setup read address", 64'(reg_read_addr), 64'(word));
     @(posedge clk);
     if (reset_in_setup) model_reset();
 
@@ -246,7 +253,7 @@ module tb_apb_regs;
     if (reset_in_access) expected_error = 1'b1;
     else if (!write) expected_error = 1'b0;
     else if (strobe != 4'hF) expected_error = 1'b1;
-    else if (is_wrapper) expected_error = wrapper_refuse;
+    else if (is_wrapper) expected_error = wrapper_refusal(reg_addr_t'(word), locked);
     else if (page_zero && word == 7'h31) expected_error = data[0] && locked;
     else if (page_zero && (word == 7'h30 || word == 7'h32)) expected_error = 1'b0;
     else if (is_spare) expected_error = locked && int'(macro) == spare_index;
@@ -353,7 +360,6 @@ module tb_apb_regs;
     wrapper_reads  = 0;
     wrapper_writes = 0;
     wir_loads      = 0;
-    wrapper_refuse = 1'b0;
     locked         = 1'b0;
     finish         = 1'b0;
     error          = 1'b0;
@@ -381,14 +387,18 @@ module tb_apb_regs;
     for (int w = 0; w <= 'h2F; w++) read_word(7'(w));
     write_word(7'h01, 32'h0000_0003);
     expect_value("wrapper write count", 64'(wrapper_writes), 64'd1);
-    wrapper_refuse = 1'b1;
+    locked = 1'b1;
     write_word(7'h02, 32'h0000_0001);
-    wrapper_refuse = 1'b0;
+    write_word(7'h10, 32'h0000_0004);
+    locked = 1'b0;
+    write_word(7'h11, 32'h0000_0001);
+    write_word(7'h2F, 32'h0000_0001);
+    expect_value("wrapper writes with refusals", 64'(wrapper_writes), 64'd5);
 
     // Strobes other than all ones never reach a register
     transfer(1'b1, 12'h004, 32'h5, 4'h7, 1'b0, 1'b0, 1'b0);
     transfer(1'b1, {3'd0, 7'h30, 2'd0}, 32'hFFFF_FFFF, 4'h0, 1'b0, 1'b0, 1'b0);
-    expect_value("wrapper writes after strobe errors", 64'(wrapper_writes), 64'd2);
+    expect_value("wrapper writes after strobe errors", 64'(wrapper_writes), 64'd5);
 
     // Staging and NEW_COMMAND
     write_word(7'h30, 32'h1234_5679);
@@ -469,7 +479,6 @@ module tb_apb_regs;
       strobe         = ($urandom_range(9) == 0) ? 4'($urandom) : 4'hF;
       reset_setup    = $urandom_range(60) == 0;
       reset_access   = $urandom_range(60) == 0;
-      wrapper_refuse = $urandom_range(3) == 0;
       if ($urandom_range(7) == 0) locked = ~locked;
       if ($urandom_range(7) == 0) macro = 2'($urandom);
       {finish, error, halted} = 3'($urandom);
@@ -486,7 +495,7 @@ module tb_apb_regs;
       $display("TEST FAILED: %0d mismatches", errors);
       $fatal(1, "TEST FAILED: %0d mismatches", errors);
     end
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 
