@@ -14,7 +14,8 @@ module zmb_fail_log_formal
     input logic         i_track
 );
 
-  localparam int PTR_W = $clog2(LOG_DEPTH);
+  localparam int SLOTS = LOG_DEPTH + 1;
+  localparam int PTR_W = $clog2(SLOTS);
   localparam int TALLY_W = OVERFLOW_W + 1;
 
   localparam logic [LOG_COUNT_W-1:0] COUNT_FULL = LOG_COUNT_W'(LOG_DEPTH);
@@ -154,13 +155,24 @@ module zmb_fail_log_formal
   // ---------------------------------------------------------------------------
   // Induction helpers
   // ---------------------------------------------------------------------------
+  // The log has one slot more than its depth, and the pointers wrap at it
+  logic [  PTR_W:0] tracked_sum;
   logic [PTR_W-1:0] tracked_slot;
+  logic [  PTR_W:0] pointer_distance;
 
-  assign tracked_slot = u_dut.read_ptr_r + PTR_W'(ahead_r);
+  assign tracked_sum = (PTR_W + 1)'(u_dut.read_ptr_r) + (PTR_W + 1)'(ahead_r);
+  assign tracked_slot = PTR_W'((tracked_sum >= (PTR_W + 1)'(SLOTS)) ?
+                               tracked_sum - (PTR_W + 1)'(SLOTS) : tracked_sum);
+  assign pointer_distance = (u_dut.write_ptr_r >= u_dut.read_ptr_r) ?
+      (PTR_W + 1)'(u_dut.write_ptr_r - u_dut.read_ptr_r) :
+      (PTR_W + 1)'(SLOTS) + u_dut.write_ptr_r - u_dut.read_ptr_r;
 
   pointers_match_count :
+  assert property (@(posedge i_clk) !check || pointer_distance == (PTR_W + 1)'(count));
+
+  pointers_in_range :
   assert property (@(posedge i_clk)
-    !check || PTR_W'(u_dut.write_ptr_r - u_dut.read_ptr_r) == PTR_W'(count));
+    !check || (u_dut.read_ptr_r < PTR_W'(SLOTS) && u_dut.write_ptr_r < PTR_W'(SLOTS)));
 
   tracked_record_held :
   assert property (@(posedge i_clk)

@@ -17,16 +17,26 @@ module zmb_fail_log
     output logic                           o_saturated
 );
 
+  // One slot more than the depth is built, so the slot under the write
+  // pointer is always free and a push is written before the pop and clear
+  // decisions, which arrive late from the register port, are known. The
+  // record of a push that is only counted lands in the free slot unused.
   // verilog_format: off
-  localparam int                     PTR_W        = $clog2(LOG_DEPTH);
+  localparam int                     SLOTS        = LOG_DEPTH + 1;
+  localparam int                     PTR_W        = $clog2(SLOTS);
+  localparam logic [      PTR_W-1:0] SLOT_LAST    = PTR_W'(SLOTS - 1);
   localparam logic [LOG_COUNT_W-1:0] COUNT_FULL   = LOG_COUNT_W'(LOG_DEPTH);
   localparam logic [ OVERFLOW_W-1:0] OVERFLOW_MAX = '1;
   // verilog_format: on
 
+  function automatic logic [PTR_W-1:0] next_slot(logic [PTR_W-1:0] slot);
+    return (slot == SLOT_LAST) ? '0 : slot + 1'b1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  fail_record_t                   entry_r        [LOG_DEPTH];
+  fail_record_t                   entry_r        [SLOTS];
   logic         [      PTR_W-1:0] read_ptr_r;
   logic         [      PTR_W-1:0] read_ptr_nxt;
   logic         [      PTR_W-1:0] write_ptr_r;
@@ -63,25 +73,36 @@ module zmb_fail_log
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
-  // The increment is formed apart from the pop and clear decisions, which
-  // arrive late from the register port, so they only steer a mux.
-  assign overflow_inc = overflow_r + OVERFLOW_W'(1);
+  // The increment is written as toggles under a prefix AND of the flops, so
+  // that synthesis cannot fold count_up in as the carry into an adder. The pop
+  // and clear decisions arrive late from the register port and must only
+  // steer the final mux, not ripple through the counter.
+  logic [OVERFLOW_W-1:0] overflow_low_ones;
+
+  assign overflow_low_ones[0] = 1'b1;
+
+  for (genvar b = 1; b < OVERFLOW_W; b++) begin : g_low_ones
+    assign overflow_low_ones[b] = &overflow_r[b-1:0];
+  end
+
+  assign overflow_inc = overflow_r ^ overflow_low_ones;
+
+  // A clear empties the log by moving the read pointer to the write pointer
+  assign write_slot   = write_ptr_r;
 
   always_comb begin
     if (i_clear) begin
-      read_ptr_nxt  = '0;
-      write_slot    = '0;
+      read_ptr_nxt  = write_ptr_r;
       count_nxt     = LOG_COUNT_W'(store);
       overflow_nxt  = '0;
       saturated_nxt = 1'b0;
     end else begin
-      read_ptr_nxt  = read_ptr_r + PTR_W'(pop_taken);
-      write_slot    = write_ptr_r;
+      read_ptr_nxt  = pop_taken ? next_slot(read_ptr_r) : read_ptr_r;
       count_nxt     = count_r - LOG_COUNT_W'(pop_taken) + LOG_COUNT_W'(store);
       overflow_nxt  = count_up ? overflow_inc : overflow_r;
       saturated_nxt = saturated_r || saturate;
     end
-    write_ptr_nxt = write_slot + PTR_W'(store);
+    write_ptr_nxt = store ? next_slot(write_ptr_r) : write_ptr_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -105,7 +126,7 @@ module zmb_fail_log
 
   // No reset on the entries, because a slot is read only after a write
   always_ff @(posedge i_clk) begin
-    if (store) begin
+    if (i_push) begin
       entry_r[write_slot] <= i_record;
     end
   end
@@ -113,7 +134,18 @@ module zmb_fail_log
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign o_head      = entry_r[read_ptr_r];
+  // The head is an AND-OR of the slots, because the pointer range is not a
+  // power of two
+  fail_record_t head;
+
+  always_comb begin
+    head = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      head |= (read_ptr_r == PTR_W'(slot)) ? entry_r[slot] : '0;
+    end
+  end
+
+  assign o_head      = head;
   assign o_count     = count_r;
   assign o_overflow  = overflow_r;
   assign o_saturated = saturated_r;
@@ -125,10 +157,20 @@ module zmb_fail_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_FULL)
   else $error("fail log count above depth");
 
+  logic [PTR_W:0] check_distance;
+
+  assign check_distance = (write_ptr_r >= read_ptr_r) ?
+      (PTR_W + 1)'(write_ptr_r - read_ptr_r) :
+      (PTR_W + 1)'(SLOTS) + write_ptr_r - read_ptr_r;
+
   a_pointers_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    PTR_W'(write_ptr_r - read_ptr_r) == PTR_W'(count_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_distance == (PTR_W + 1)'(count_r))
   else $error("fail log pointers and count disagree");
+
+  a_pointers_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_ptr_r <= SLOT_LAST && write_ptr_r <= SLOT_LAST)
+  else $error("fail log pointer past the last slot");
 
   a_overflow_monotonic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> overflow_r >= $past(
