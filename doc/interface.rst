@@ -37,9 +37,13 @@ N_MACROS       4       Number of flash macros (1 to 4)
 SECTOR_BITS    6       Sector address bits (64 sectors)
 ROW_BITS       7       Row (word line) address bits per sector
 COL_BITS       4       Column address bits per row
-T_ACC          2       Macro read access time in cycles
+T_ACC          2       Macro read access time in cycles (2 to 4)
 WATCHDOG_LIMIT 1024    Busy watchdog limit in cycles
 ============== ======= ======================================================
+
+Both tops refuse a T_ACC outside its range at elaboration, because the
+functional read latency of section 8.3 holds only up to 4 cycles and the
+macro needs at least 2.
 
 A word address is {sector, row, column} in the low
 SECTOR_BITS + ROW_BITS + COL_BITS bits of the 17-bit address. Unused high bits
@@ -534,7 +538,9 @@ and halted. The spare maps reset to 0 (no sector spare).
 ------------------------
 
 A read is taken from the register in the setup phase and returned in the
-access phase. A write takes effect in the access phase. PSLVERR is raised,
+access phase. A write takes effect in the access phase. Address, write,
+strobes and write data are sampled in the setup phase, so the master must hold
+them through the access phase as APB4 requires. PSLVERR is raised,
 and the write has no effect, in the cases below.
 
 * A configuration write while the WIR is locked (sets refused).
