@@ -139,6 +139,8 @@ module zmb_flash_sequencer
   logic                          result_valid_nxt;
   result_t                       result_r;
   result_t                       result_nxt;
+  result_t                       timeout_record;
+  result_t                       abort_record;
   logic                          preempt_r;
 
   // Sampled read word
@@ -176,6 +178,8 @@ module zmb_flash_sequencer
   logic                          suspend_nxt;
   logic                          yield_r;
   logic                          yield_nxt;
+  // The grant follows the live preempt through the last mux only
+  logic                          yield_live;
 
   // ---------------------------------------------------------------------------
   // Status of the current access
@@ -281,6 +285,26 @@ module zmb_flash_sequencer
       .o_last    (timer_last)
   );
 
+  // The result register is loaded in every cycle and read only under its
+  // valid flag. It defaults to the timeout record, and the abort end record
+  // shares that payload, so busy steers only the kind and end code bits.
+  always_comb begin
+    timeout_record = make_result(
+      RES_TIMEOUT,
+      1'b1,
+      op_r.addr,
+      op_r.op_index,
+      '0,
+      '0,
+      (op_r.kind == QOP_ERASE) ? ALL_ONES : op_r.data,
+      END_OK
+    );
+    abort_record = timeout_record;
+    abort_record.kind = RES_END;
+    abort_record.fail = 1'b0;
+    abort_record.end_code = END_ABORTED;
+  end
+
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
@@ -306,7 +330,7 @@ module zmb_flash_sequencer
     element_nxt      = element_r;
     abort_nxt        = aborting;
     result_valid_nxt = 1'b0;
-    result_nxt       = result_r;
+    result_nxt       = timeout_record;
     rdata_nxt        = rdata_r;
     ones_nxt         = ones_r;
     programmed_nxt   = programmed_r;
@@ -323,6 +347,7 @@ module zmb_flash_sequencer
     mass_nxt         = mass_r;
     suspend_nxt      = suspend_r;
     yield_nxt        = yield_r;
+    yield_live       = 1'b0;
     enter_wait       = 1'b0;
     next_read        = 1'b0;
     load_op          = 1'b0;
@@ -354,7 +379,7 @@ module zmb_flash_sequencer
         if (aborting) begin
           if (erase_r && yield_r) begin
             // A parked erase is ended only once the arbiter has let go
-            yield_nxt = i_preempt;
+            yield_live = 1'b1;
             erase_nxt = i_preempt;
             mass_nxt  = mass_r && i_preempt;
           end else begin
@@ -364,7 +389,7 @@ module zmb_flash_sequencer
             state_nxt    = S_ABORT;
           end
         end else if (yield_r) begin
-          yield_nxt    = i_preempt;
+          yield_live   = 1'b1;
           watchdog_nxt = '0;
         end else if (preempt_r) begin
           yield_nxt    = 1'b1;
@@ -632,7 +657,7 @@ module zmb_flash_sequencer
         if (!busy) begin
           if (!suspend_r) begin
             emit        = 1'b1;
-            result_nxt  = make_result(RES_END, 1'b0, '0, '0, '0, '0, '0, END_ABORTED);
+            result_nxt  = abort_record;
             element_nxt = 1'b0;
             abort_nxt   = 1'b0;
             yield_nxt   = 1'b1;
@@ -733,7 +758,8 @@ module zmb_flash_sequencer
     // A grant already given is only taken back while the preempt is low.
     if (enter_wait) begin
       watchdog_nxt = '0;
-      yield_nxt    = yield_r ? i_preempt : preempt_r;
+      yield_live   = yield_r;
+      yield_nxt    = preempt_r;
       state_nxt    = S_WAIT;
     end
 
@@ -843,7 +869,7 @@ module zmb_flash_sequencer
       addr_r    <= addr_nxt;
       wdata_r   <= wdata_nxt;
       margin_r  <= margin_nxt;
-      yield_r   <= yield_nxt;
+      yield_r   <= yield_live ? i_preempt : yield_nxt;
     end
   end
 
