@@ -79,8 +79,31 @@ module zmb_func_arbiter
   assign request_sector = MAX_SECTOR_BITS'(request_word[OFFSET_BITS+:SECTOR_BITS]);
   assign word_in_range  = (request_word & ~WORD_MASK) == '0;
 
+  // The sector is decoded one-hot from two predecoded halves and ANDed with
+  // the locked spare maps, because a multiplexer tree would hang every map
+  // bit on the select lines of a few late address bits.
+  localparam int HALF_BITS = MAX_SECTOR_BITS / 2;
+  localparam int HALF_COUNT = 1 << HALF_BITS;
+  localparam int SECTOR_COUNT = 1 << MAX_SECTOR_BITS;
+
+  logic [  HALF_COUNT-1:0] sector_low_hot;
+  logic [  HALF_COUNT-1:0] sector_high_hot;
+  logic [SECTOR_COUNT-1:0] sector_hot;
+
+  for (genvar h = 0; h < HALF_COUNT; h++) begin : gen_sector_half
+    assign sector_low_hot[h]  = request_sector[HALF_BITS-1:0] == HALF_BITS'(h);
+    assign sector_high_hot[h] = request_sector[MAX_SECTOR_BITS-1:HALF_BITS] == HALF_BITS'(h);
+  end
+
+  for (genvar k = 0; k < SECTOR_COUNT; k++) begin : gen_sector_hot
+    assign sector_hot[k] = sector_high_hot[k/HALF_COUNT] & sector_low_hot[k%HALF_COUNT];
+  end
+
+  logic [N_MACROS-1:0][SECTOR_COUNT-1:0] locked_map;
+
   for (genvar m = 0; m < N_MACROS; m++) begin : gen_decode
-    assign spare_hit[m] = i_locked[m] & i_spare_map[m][request_sector];
+    assign locked_map[m] = i_locked[m] ? i_spare_map[m] : '0;
+    assign spare_hit[m] = |(sector_hot & locked_map[m]);
     assign read_hit[m] = request_valid & i_rst_n & ~i_hwrite & word_in_range
                        & (request_macro == MACRO_W'(m)) & ~spare_hit[m];
   end
@@ -134,20 +157,23 @@ module zmb_func_arbiter
       active_r  <= read_start | (active_r & ~capture);
       preempt_r <= read_hit | (preempt_r & ~{N_MACROS{capture | expire}});
 
-      if (read_accept) begin
+      // These load on any transfer, because they are read only while a read
+      // is pending or in flight, and no transfer is taken then. The late
+      // address phase hit stays out of their enables.
+      if (request_valid) begin
         macro_r <= request_macro;
         word_r  <= request_word;
       end
 
-      if (read_start) begin
+      if (!active_r) begin
         access_count_r <= '0;
-      end else if (active_r) begin
+      end else begin
         access_count_r <= access_count_r + 1'b1;
       end
 
-      // Counts the cycles an accepted read could not start, address phase included
-      if (read_accept) begin
-        wait_count_r <= WAIT_W'(~|start_hit);
+      // Counts the cycles a pending read could not start, address phase included
+      if (request_valid) begin
+        wait_count_r <= WAIT_W'(1);
       end else if (pending_r && !(|start_pending)) begin
         wait_count_r <= wait_count_r + 1'b1;
       end
@@ -182,44 +208,90 @@ module zmb_func_arbiter
   logic  [N_MACROS-1:0] lowering;
   addr_t [N_MACROS-1:0] addr_r;
 
+  // Ownership next state. The address phase hit arrives late, so the state is
+  // worked out for a hit and for no hit from early signals, and the hit only
+  // selects between the two.
+  typedef struct packed {
+    logic own;
+    logic park;
+    logic erase_hold;
+    logic mass_hold;
+    logic suspend_hold;
+  } pin_state_t;
+
+  function automatic pin_state_t pins_next(pin_state_t state, logic rst_n, logic busy,
+                                           logic start_now, logic claim_now, logic read_next,
+                                           logic test_erase, logic test_mass, logic test_suspend);
+    pin_state_t next;
+    next = state;
+    if (!rst_n) begin
+      next.erase_hold = 1'b0;
+      next.mass_hold  = 1'b0;
+      if (!busy && !(state.park && state.erase_hold)) begin
+        next.own          = 1'b0;
+        next.park         = 1'b0;
+        next.suspend_hold = 1'b0;
+      end
+    end else if (start_now && !state.own) begin
+      next.own          = 1'b1;
+      next.park         = test_erase;
+      next.erase_hold   = test_erase;
+      next.mass_hold    = test_mass;
+      next.suspend_hold = test_suspend;
+    end else if (state.park && !state.erase_hold) begin
+      if (!busy) begin
+        next.own  = start_now;
+        next.park = 1'b0;
+      end
+    end else if (state.park && !test_erase && !read_next) begin
+      next.erase_hold = 1'b0;
+      next.mass_hold  = 1'b0;
+    end else if (state.own && !claim_now) begin
+      next.own  = 1'b0;
+      next.park = 1'b0;
+    end
+    return next;
+  endfunction
+
   for (genvar m = 0; m < N_MACROS; m++) begin : gen_pins
+    pin_state_t pins_r;
+    pin_state_t pins_on_hit;
+    pin_state_t pins_on_miss;
+    logic       start_on_hit;
+    logic       read_held;
+
     assign read_nxt[m] = start[m] | (read_r[m] & ~capture);
     assign lowering[m] = park_r[m] & ~erase_hold_r[m];
 
-    // Ownership next state
-    always_comb begin
-      own_nxt[m]          = own_r[m];
-      park_nxt[m]         = park_r[m];
-      erase_hold_nxt[m]   = erase_hold_r[m];
-      mass_hold_nxt[m]    = mass_hold_r[m];
-      suspend_hold_nxt[m] = suspend_hold_r[m];
-      if (!i_rst_n) begin
-        erase_hold_nxt[m] = 1'b0;
-        mass_hold_nxt[m]  = 1'b0;
-        if (!i_flash[m].busy && !(park_r[m] && erase_hold_r[m])) begin
-          own_nxt[m]          = 1'b0;
-          park_nxt[m]         = 1'b0;
-          suspend_hold_nxt[m] = 1'b0;
-        end
-      end else if (start[m] && !own_r[m]) begin
-        own_nxt[m]          = 1'b1;
-        park_nxt[m]         = i_test_flash[m].erase;
-        erase_hold_nxt[m]   = i_test_flash[m].erase;
-        mass_hold_nxt[m]    = i_test_flash[m].erase_mass;
-        suspend_hold_nxt[m] = i_test_flash[m].suspend;
-      end else if (lowering[m]) begin
-        if (!i_flash[m].busy) begin
-          own_nxt[m]  = start[m];
-          park_nxt[m] = 1'b0;
-        end
-      end else if (park_r[m] && !i_test_flash[m].erase && !read_nxt[m]) begin
-        erase_hold_nxt[m] = 1'b0;
-        mass_hold_nxt[m]  = 1'b0;
-      end else if (own_r[m] && !claim[m]) begin
-        own_nxt[m]  = 1'b0;
-        park_nxt[m] = 1'b0;
-      end
-    end
+    assign pins_r = '{own_r[m], park_r[m], erase_hold_r[m], mass_hold_r[m], suspend_hold_r[m]};
+    assign start_on_hit = macro_free[m] | start_pending[m];
+    assign read_held = read_r[m] & ~capture;
+
+    assign pins_on_hit = pins_next(
+        pins_r,
+        i_rst_n,
+        i_flash[m].busy,
+        start_on_hit,
+        1'b1,
+        start_on_hit | read_held,
+        i_test_flash[m].erase,
+        i_test_flash[m].erase_mass,
+        i_test_flash[m].suspend
+    );
+    assign pins_on_miss = pins_next(
+        pins_r,
+        i_rst_n,
+        i_flash[m].busy,
+        start_pending[m],
+        i_rst_n & preempt_r[m],
+        start_pending[m] | read_held,
+        i_test_flash[m].erase,
+        i_test_flash[m].erase_mass,
+        i_test_flash[m].suspend
+    );
+
+    assign {own_nxt[m], park_nxt[m], erase_hold_nxt[m], mass_hold_nxt[m], suspend_hold_nxt[m]} =
+        read_hit[m] ? pins_on_hit : pins_on_miss;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -293,6 +365,7 @@ module zmb_func_arbiter
   logic error_first_r;
   logic error_second_r;
   logic error_first;
+  logic data_phase;
 
   always_ff @(posedge i_clk) begin
     data_wait_r    <= i_rst_n & (read_accept | (data_wait_r & ~capture & ~expire));
@@ -301,9 +374,11 @@ module zmb_func_arbiter
     error_second_r <= error_first;
   end
 
-  assign error_first = error_first_r | (~i_rst_n & (data_wait_r | data_okay_r));
-  assign o_hreadyout = ~(data_wait_r | error_first);
-  assign o_hresp     = error_first | error_second_r;
+  // The reset enters each response output in its last gate
+  assign data_phase  = data_wait_r | data_okay_r;
+  assign error_first = error_first_r | (~i_rst_n & data_phase);
+  assign o_hreadyout = ~((data_wait_r | error_first_r) | (~i_rst_n & data_phase));
+  assign o_hresp     = (error_first_r | error_second_r) | (~i_rst_n & data_phase);
 
   // ---------------------------------------------------------------------------
   // Checks
