@@ -22,12 +22,28 @@ module zmb_histogram
   // ---------------------------------------------------------------------------
   // Bins
   // ---------------------------------------------------------------------------
-  // A clear meeting an increment leaves the incremented bin at one
-  always_comb begin
-    for (int b = 0; b < HIST_BINS; b++) begin
-      bin_nxt[b] = i_clear ? '0 : bin_r[b];
-      if (i_increment && (i_bin == PULSE_COUNT_W'(b)) && (bin_nxt[b] != COUNT_MAX)) begin
-        bin_nxt[b] = bin_nxt[b] + HIST_COUNTER_W'(1);
+  // The increment is formed from the bin flops as toggles under a prefix AND,
+  // and the clear only selects at the end, so neither the clear nor the hit
+  // ripples through a carry chain. A clear meeting an increment leaves the
+  // incremented bin at one.
+  logic [HIST_BINS-1:0][HIST_COUNTER_W-1:0] low_ones;
+  logic [HIST_BINS-1:0]                     hit;
+
+  for (genvar b = 0; b < HIST_BINS; b++) begin : g_bin
+    assign hit[b] = i_increment && (i_bin == PULSE_COUNT_W'(b));
+    assign low_ones[b][0] = 1'b1;
+
+    for (genvar k = 1; k < HIST_COUNTER_W; k++) begin : g_low_ones
+      assign low_ones[b][k] = &bin_r[b][k-1:0];
+    end
+
+    always_comb begin
+      if (i_clear) begin
+        bin_nxt[b] = HIST_COUNTER_W'(hit[b]);
+      end else if (hit[b] && (bin_r[b] != COUNT_MAX)) begin
+        bin_nxt[b] = bin_r[b] ^ low_ones[b];
+      end else begin
+        bin_nxt[b] = bin_r[b];
       end
     end
   end
