@@ -42,6 +42,10 @@ export SIM_RANDOM_INIT
 # Full-size synthesis, run outside CI
 include tools/synth.mk
 
+# Equivalence and gate-level runs of the layout netlists, outside CI
+include dv/gate/gate.mk
+include tools/signoff.mk
+
 # Formal proofs of the units at small sizes
 include formal/formal.mk
 
@@ -62,6 +66,8 @@ help:
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
+	@echo "make pnr-equiv     equivalence of the synthesized and routed netlists (not in CI)"
+	@echo "make pnr-gate      gate-level tests of the synthesized and routed netlists (not in CI)"
 	@echo "make formal        formal proofs of the units at small sizes"
 	@echo "make coverage      line and branch coverage of the RTL and the cover points"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
