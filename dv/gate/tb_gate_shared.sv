@@ -30,8 +30,10 @@ module tb_gate_shared #(
   // is given the same widths, so its thresholds move as at nominal widths.
   localparam int PULSE_WIDTH = 4;
   localparam int TEST_MACRO = (N_MACROS > 1) ? 1 : 0;
+  localparam int OTHER_MACRO = (TEST_MACRO + 1) % N_MACROS;
   localparam int TEST_SECTOR = 5 % SECTORS;
   localparam int OTHER_SECTOR = (TEST_SECTOR + 1) % SECTORS;
+  localparam int OTHER_MACRO_SECTOR = (N_MACROS > 1) ? TEST_SECTOR : OTHER_SECTOR;
   localparam int BACKGROUND = 3;
 
   // Register word indices
@@ -575,7 +577,9 @@ module tb_gate_shared #(
     ahb_expect(TEST_MACRO, base + 'h2A, expected, 1'b0, "functional read of a programmed word");
     ahb_expect(TEST_MACRO, base + SECTOR_WORDS - 1, expected, 1'b0,
                "functional read of the last word");
-    ahb_expect(0, word_address(TEST_SECTOR, 'h2A), erased, 1'b0, "functional read of macro 0");
+    ahb_expect(OTHER_MACRO, word_address(OTHER_MACRO_SECTOR, 'h2A), erased, 1'b0,
+               "functional read of another macro");
+    if (N_MACROS < 4) ahb_expect_error(1'b0, N_MACROS, base, "functional read of a missing macro");
     ahb_expect_error(1'b1, TEST_MACRO, base, "functional write");
 
     // the interrupt follows its enable
