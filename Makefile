@@ -45,6 +45,10 @@ include tools/synth.mk
 # Layout of the builds at two corners, run outside CI
 include tools/pnr.mk
 
+# Equivalence and gate-level runs of the layout netlists, outside CI
+include dv/gate/gate.mk
+include tools/signoff.mk
+
 # Formal proofs of the units at small sizes
 include formal/formal.mk
 
@@ -68,6 +72,8 @@ help:
 	@echo "make pnr           layout of every build at both corners and its checks (not in CI)"
 	@echo "make pnr-layout    synthesis and layout of every build; pnr-layout-BUILD for one"
 	@echo "make pnr-report    figures and pass criteria of the layouts"
+	@echo "make pnr-equiv     equivalence of the synthesized and routed netlists (not in CI)"
+	@echo "make pnr-gate      gate-level tests of the synthesized and routed netlists (not in CI)"
 	@echo "make formal        formal proofs of the units at small sizes"
 	@echo "make coverage      line and branch coverage of the RTL and the cover points"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
