@@ -662,6 +662,11 @@ within the macro protocol. The macro model records an aborted erase or
 program and the engine never resumes it. After reset no operation and no
 functional read is issued until busy is low.
 
+A reset must hold ``i_rst_n`` low for at least two rising edges. The held
+pins are cleared on the edge after busy is seen low, so a reset of one edge
+from power-up, when no value is known yet, can leave suspend, address, write
+data and margin unknown after it ends.
+
 No port accepts a transfer while the logic behind it is in reset. An AHB
 transfer whose address or data phase meets the reset ends with the ERROR
 response, never OKAY. An APB access during reset completes with PSLVERR.
