@@ -14,9 +14,9 @@ The instruction ROM (``zmb_instr_rom``) holds one March test written for the
 fault classes that section 2 of the article "SoC嵌入式flash存储器的内建自测试设计"
 lists for embedded NOR flash, with stuck-at faults added: gate program disturb (GPD), gate erase
 disturb (GED), drain program disturb (DPD), drain erase disturb (DED), read
-disturb (RD), over-erase (OE) and stuck-at (SA). The program configures every
-present wrapper for the whole of its macro, runs 26 elements in continue mode
-and ends. It fills 62 of the 64 words. The last two words hold END.
+disturb (RD), over-erase (OE) and stuck-at (SA). The program sets the range of
+every present wrapper to the whole of its macro, runs 28 elements in continue
+mode and ends. It fills 61 of the 64 words, and the last three words hold END.
 
 The ROM has the ports below.
 
@@ -46,14 +46,19 @@ Address Instruction                       Effect
 2       WRITE_REG SIZE 2^SECTOR_BITS      Range is the whole macro
 3       WRITE_REG MACRO 0                 The wrapper's own macro
 4       WRITE_REG MODE 0                  Continue mode
-5       WRITE_REG PROG_WIDTH 512          Program pulse, cycles
-6       WRITE_REG SOFT_WIDTH 128          Soft-program pulse, cycles
-7       WRITE_REG ERASE_WIDTH 256         Erase pulse, prescaler ticks
-8       WRITE_REG ERASE_PRESCALE 255      256 cycles a tick
-9       WRITE_REG MAX_PULSES 0x488        Program 8, erase 8, soft program 4
-10..61  ELEMENT, element word (26 times)  Section 2
-62, 63  END                               Program done
+5..60   ELEMENT, element word (28 times)  Section 2
+61..63  END                               Program done
 ======= ================================= ====================================
+
+The program does not write PROG_WIDTH, SOFT_WIDTH, ERASE_WIDTH,
+ERASE_PRESCALE or MAX_PULSES. It runs with the values held in each wrapper,
+which reset to the nominal settings of the macro (program 512 cycles, soft
+program 128 cycles, erase 256 ticks of 256 cycles, at most 8 program, 8 erase
+and 4 soft-program pulses). Software can set other values with WRAPPER_WRITE
+before START. The writes were left out because the 28 elements take 56 of the
+64 words. A loop cannot shorten the program, because the background of an
+element is a constant of its word and a loop body can only repeat the same
+elements.
 
 The program writes no spare map. Every sector of every macro must be marked
 spare through the system port before START, or the first element is refused
@@ -66,47 +71,59 @@ The notation below follows the usual March form. ⇑ walks the addresses up,
 ⇓ walks them down and ⇕ marks an erase element, which visits sectors only.
 r1 reads the erased word, r0 reads D, p programs D and e erases. D0 is
 background 0 (all zeros), Dk is background k (bit i of the word is bit k-1 of
-i) and ~Dk is its inverse. Every walk is binary and row-fast. Element ids are
-copied into the fail records, so a record names the element that found it.
+i) and ~Dk is its inverse. A program sets the bits where D is 0. Every walk is
+binary and row-fast. Element ids are copied into the fail records, so a record
+names the element that found it.
 
 The table lists the elements in program order with the fault classes that
-each one sensitizes or observes. Below and above refer to the position of the
-aggressor word relative to the victim word in the up walk.
+each one sensitizes or observes. Below and above give the address of the
+aggressor word relative to the victim word.
 
 === ======================== ======== ====================================================
 Id  Element                  Erase    Targets
 === ======================== ======== ====================================================
 1   ⇕(e)                     Sectors  OE by the over-erase sweep, SA0 by the erase verify
-2   ⇑(r1, r1, r1, p D0)               RD, GPD and DPD with the aggressor below, SA1
-3   ⇓(r0, p D0)                       GED and DED with the aggressor above
-4   ⇑(r0 D0)                          GED and DED with the aggressor below
+2   ⇑(r1, p D1, r0 D1)                GPD and DPD with the aggressor below, GPD in the
+                                      word, RD, SA1
+3   ⇕(e)                     Mass     Erased start state
+4   ⇑(r1, p ~D1, r0 ~D1)              As element 2 for the other half of the bits
 5   ⇕(e)                     Mass     Erased start state
-6   ⇓(r1, p D0)                       GPD and DPD with the aggressor above
+6   ⇓(r1, p D2, r0 D2)                GPD and DPD with the aggressor above, GPD in the word
 7   ⇕(e)                     Mass     Erased start state
-8   ⇑(r1, p D1, r0 D1)                GPD inside the aggressor word
+8   ⇓(r1, p ~D2, r0 ~D2)              As element 6 for the other half of the bits
 9   ⇕(e)                     Mass     Erased start state
-10  ⇓(r1, p ~D1, r0 ~D1)              GPD inside the aggressor word
+10  ⇑(r1, p D3, r0 D3)                GPD in the word
 11  ⇕(e)                     Mass     Erased start state
-12  ⇑(r1, p D2, r0 D2)                GPD inside the aggressor word
+12  ⇓(r1, p ~D3, r0 ~D3)              GPD in the word
 13  ⇕(e)                     Mass     Erased start state
-14  ⇓(r1, p ~D2, r0 ~D2)              GPD inside the aggressor word
+14  ⇑(r1, p D4, r0 D4)                GPD in the word
 15  ⇕(e)                     Mass     Erased start state
-16  ⇑(r1, p D3, r0 D3)                GPD inside the aggressor word
+16  ⇓(r1, p ~D4, r0 ~D4)              GPD in the word
 17  ⇕(e)                     Mass     Erased start state
-18  ⇓(r1, p ~D3, r0 ~D3)              GPD inside the aggressor word
+18  ⇑(r1, p D5, r0 D5)                GPD in the word
 19  ⇕(e)                     Mass     Erased start state
-20  ⇑(r1, p D4, r0 D4)                GPD inside the aggressor word
+20  ⇓(r1, p ~D5, r0 ~D5)              GPD in the word
 21  ⇕(e)                     Mass     Erased start state
-22  ⇓(r1, p ~D4, r0 ~D4)              GPD inside the aggressor word
-23  ⇕(e)                     Mass     Erased start state
-24  ⇑(r1, p D5, r0 D5)                GPD inside the aggressor word
-25  ⇕(e)                     Mass     Erased start state
-26  ⇓(r1, p ~D5, r0 ~D5)              GPD inside the aggressor word
+22  ⇑(r1, p ~D6, r0 ~D6)              GPD in the word
+23  ⇓(p D7, r0 D7)                    GPD in the word
+24  ⇕(e)                     Mass     Erased start state
+25  ⇓(r1, p ~D7, r0 ~D7)              GPD in the word
+26  ⇑(p D6, r0 D6)                    GPD in the word
+27  ⇑(p D0)                           GED and DED with the aggressor above
+28  ⇑(r0, p D0)                       GED and DED with the aggressor below, and read-back
+                                      of element 27
 === ======================== ======== ====================================================
 
 Every erase after the first is a mass erase, which takes one pulse for the
 whole macro instead of one per sector. The first erase is done sector by
 sector so that each sector's erase is tested once.
+
+Elements 23, 26 and 27 program over the pattern before them without an
+erase. The content rule of the decoder allows this because the programmed
+bits of the earlier pattern are a subset of those of the later one: ~D6
+programs bits 32 to 63 and D7 bits 0 to 63, ~D7 programs bits 64 to 71 and D6
+bits 0 to 31 and 64 to 71, and D0 programs every bit. Each such chain saves an
+erase element, which the 64-word ROM needs.
 
 3 Detection
 ===========
@@ -115,48 +132,73 @@ sector so that each sector's erase is tested once.
 --------------------------
 
 A program disturb raises an erased victim past the read reference, and it is
-seen by the first read that expects the erased level. With the solid
-background D0 every aggressor bit is programmed, and in elements 2 and 6 the
-victim word is read as erased before its own program. Element 2 therefore
-finds every victim that lies after its aggressor in the up walk, and element 6
-finds every victim that lies after it in the down walk. A drain-disturb
-victim sits in the same bit position as its aggressor, so every background
-gives both cells the same data, and the victim is only seen when a walk reads
-it before programming it.
+seen by the first read that expects the erased level. Elements 2, 4, 6, 8,
+10, 12, 14, 16, 18, 20, 22 and 25 start on an erased macro and read each word
+as erased before programming it. A victim that the walk reaches after its
+aggressor is therefore found when D programs the aggressor bit. The up walks
+include D1 and ~D1, which together program every bit, and the down walks
+include D2 and ~D2. Every aggressor bit is thus programmed in an up walk and
+in a down walk over erased victims, whichever side of the aggressor the victim
+lies on. This holds for a drain-disturb victim, which sits in the same bit
+position as its aggressor, and for a gate-disturb victim in any bit of
+another word of the row.
 
 An erase disturb lowers a programmed victim below the read reference and is
-seen by a later read-0. After element 2 every word is programmed. A victim
-below its aggressor was programmed before the aggressor pulse of element 2,
-and element 3 reads it before programming it again. A victim above its
-aggressor is programmed again by element 3 before the aggressor, and element 4
-reads it. Note that the victim is saturated by then, and the smallest erase
-disturb still takes it below the read reference.
+seen by a later read-0. Elements 27 and 28 pulse every bit of every word
+twice, with the macro programmed. In element 27 a victim that the walk has
+passed is already programmed when its aggressor pulses, and element 28 reads
+it before programming it again. A victim that the walk has not reached in
+element 28 is programmed when its aggressor pulses in element 28, and the
+same walk reads it later. The smallest erase disturb (41) takes even a
+saturated victim (90) below the read reference (50).
 
 3.2 Disturbs inside a word
 --------------------------
 
 A program disturb victim in the aggressor word is only seen when D leaves it
-erased while D programs the aggressor bit. Elements 8 to 26 program D1 to D5
-and their inverses and read each word right after its program. Bit positions
-b and c that differ in one of the index bits 0 to 4 are separated by one of
-these backgrounds, which covers 98.1% of the ordered bit pairs of a 72-bit
-word. The remaining pairs differ only in index bits 5 or 6 (for example bits
-4 and 36). Erase-disturb victims are never in the aggressor word.
+erased while D programs the aggressor bit. Each program element reads the
+word right after programming it. Dk programs the bit positions whose index
+has bit k-1 clear, and ~Dk those with bit k-1 set. Two bit positions of the
+72-bit word differ in at least one of the index bits 0 to 6, so one of the 14
+patterns D1 to D7 and ~D1 to ~D7 programs the aggressor and leaves the victim
+erased. In the chained elements 23 and 26 the victim is still erased, because
+the pattern before programs a subset of the bits.
+
+The table below gives the ordered bit pairs (aggressor, victim) that are
+separated in this way. The figure is computed by counting, for all
+72 x 71 = 5,112 ordered pairs of distinct positions, those whose indices
+differ in an index bit of a pattern the program uses.
+
+======================================= =============== ================
+Patterns                                Pairs separated Share
+======================================= =============== ================
+D1 to D7 and inverses (this program)    5,112 of 5,112  100.00%
+D1 to D5 and inverses                   5,016 of 5,112  98.12%
+======================================= =============== ================
+
+The 96 pairs that D6, D7 and their inverses add are those whose positions
+differ only in index bits 5 or 6, for example bits 4 and 36 or bits 4 and 68.
+Test ``campaign_gpd_pairs`` injects each of the 5,112 pairs into a word at the
+smallest program disturb (30), four pairs a run in four words, and finds
+every one (section 5).
+Erase-disturb victims are never in the aggressor word.
 
 3.3 Read disturb, over-erase and stuck-at
 -----------------------------------------
 
-Every read of a word, at any margin, raises a read-disturb victim. After
-element 1 the victim has taken the erase-verify and the over-erase reads,
-and the three reads of element 2 see it while it is still erased. The
-smallest read disturb turns the bit to 0 by the fifth read, so the third
-r1 of element 2 finds every read-disturb victim.
+Every read of a word, at any margin, raises a read-disturb victim. After each
+erase a word takes the erase-verify read, the over-erase read, the r1 and the
+program-verify read of the next element, and its r0 is the fifth read. The
+smallest read disturb (8) takes an erased victim from 20 to 52 by then, so the
+r0 reads 0 wherever D leaves the victim erased. D1 and ~D1 leave complementary
+halves of the word erased, so element 2 or element 4 finds every read-disturb
+victim.
 
 An over-erased cell stays below the over-erase reference after any full
 erase, so the sweep of element 1 records OVER_ERASE_REPAIRED and soft-programs
 it. A stuck-at-0 cell never passes the erase verify of element 1, and a
-stuck-at-1 cell never passes the program verify of element 2, whose D0
-programs every bit.
+stuck-at-1 cell never passes the program verify of element 2 or element 4,
+which between them program every bit.
 
 4 Operation count
 =================
@@ -168,59 +210,69 @@ is followed by one erase-verify and one over-erase read of each word.
 =============================== ============ =========================
 Operation                       Per word     Time per operation
 =============================== ============ =========================
-Read, normal margin             26           T_ACC
-Program pulse                   13           PROG_WIDTH + T_HV
-Program-verify read             13           T_ACC
+Read, normal margin             27           T_ACC
+Program pulse                   16           PROG_WIDTH + T_HV
+Program-verify read             16           T_ACC
 Erase-verify read               12           T_ACC
 Over-erase read                 12           T_ACC
 =============================== ============ =========================
 
 The macro also takes 2^SECTOR_BITS sector erase pulses and 11 mass erase
 pulses, each of ERASE_WIDTH x (ERASE_PRESCALE + 1) + T_HV cycles. For a full
-macro (131,072 words) at nominal timing this adds up to 897,253,526 cycles,
-14.0 s at 64 MHz. The figure is computed from the counts and was not
-simulated at full size.
+macro (131,072 words) at nominal timing and T_ACC = 2 this adds up to
+1,100,415,126 cycles, 17.2 s at 64 MHz. The figure is computed from the counts
+and was not simulated at full size.
 
 5 Measured results
 ==================
 
 The ROM program was run on the small geometry of the top-level tests
-(4 sectors of 8 rows of 4 words). The table gives the results.
+(4 sectors of 8 rows of 4 words, T_ACC = 2). The table gives the results.
 
-======================================= ========= ======= ===== ============================================
-Measurement                             Build     Result  Limit Make target
-======================================= ========= ======= ===== ============================================
-Run time, nominal widths, one macro     Shared    1.0030  1.02  ``make test`` (campaign_rom_run_time)
-Run time, nominal widths, four macros   Dedicated 1.0039  1.02  ``make test`` (dedicated_rom_run_time)
-Fault detection, 2,000 faults           Dedicated 99.95%  98%   ``make campaign``
-Fault detection, 2,000 faults           Shared    99.95%  98%   ``make test`` (campaign_shared)
-Records of the fault-free run           Both      0       0     ``make test`` (campaign_control)
-======================================= ========= ======= ===== ============================================
+======================================= ========= ============== ====== ============================================
+Measurement                             Build     Result         Limit  Make target
+======================================= ========= ============== ====== ============================================
+Run time, nominal widths, one macro     Shared    1.0033         1.02   ``make test`` (campaign_rom_run_time)
+Run time, nominal widths, four macros   Dedicated 1.0039         1.02   ``make test`` (dedicated_rom_run_time)
+Fault detection, 2,000 faults           Dedicated 100.00%        98%    ``make campaign``
+Fault detection, 2,000 faults           Shared    100.00%        98%    ``make test`` (campaign_shared)
+GPD in one word, every bit pair         Shared    5,112 of 5,112 All    ``make test`` (campaign_gpd_pairs)
+Records of the fault-free run           Both      0              0      ``make test`` (campaign_control)
+======================================= ========= ============== ====== ============================================
 
 The run time is counted from the first element (START on the dedicated
 build) to the end of the last element and divided by the sum of the model's
 time under pulse, T_HV per pulse and T_ACC per read. With four macros each
 element is charged with its slowest macro.
 
-The campaign draws one fault per run with the model's draw function, the
-kinds in turn (286 disturb and read-disturb faults of each kind, 285 OE and
-285 SA). A run detects its fault when it logs any record, OVER_ERASE_REPAIRED
-included. The campaign runs at scaled widths (program 8, soft program 4,
-erase 4 ticks of 2 cycles), which the model counts in units of the configured
-width. Two fault runs (OE and SA1) at both nominal and scaled widths gave
-the same records.
-Fault i of campaign seed s is drawn after the drawing thread is seeded with
-s x 1,000,003 + i, so both builds draw the same faults. The dedicated build
-runs the ROM's words from the instruction RAM with only
-the four width values replaced, one fault per macro and run. The shared build
-replays the ROM's instructions as APB accesses from the testbench.
+The campaign draws one fault per run, the kinds in turn (286 disturb and
+read-disturb faults of each kind, 285 OE and 285 SA). A run detects its fault
+when it logs any record, OVER_ERASE_REPAIRED included. The campaign runs at
+scaled widths (program 8, soft program 4, erase 4 ticks of 2 cycles), which
+are written to the wrappers before the program and which the model counts in
+units of the configured width. Two fault runs (OE and SA0) at both nominal and
+scaled widths gave the same records. The dedicated build runs the ROM itself
+from START, one fault per macro and run. The shared build replays the ROM's
+instructions as APB accesses from the testbench.
 
-The detection per class is given below.
+Each fault is a randomized transaction (``fault_draw`` in
+``dv/campaign/tb_campaign_pkg.sv``) with the kind, the aggressor cell, the
+victim cell and the parameters as random fields. Named constraints hold the
+placement rules and the parameter ranges of the flash model: a gate-disturb
+victim on the aggressor's word line, a gate erase-disturb victim outside the
+aggressor word, a drain-disturb victim in the same bit and column of another
+row, and the ranges 30 to 60, 41 to 70, 8 to 15 and -40 to 5. Fault i of
+campaign seed s is drawn by one call of randomize() after the object is
+seeded with s x 1,000,003 + i, so both builds draw the same faults. The
+solver of Verilator, which runs the tests for coverage only, draws other
+faults from the same seeds.
+
+The detection per class is given below for campaign seed 1, on both builds.
 
 ===== ======== ======== =========
 Class Faults   Detected Percent
 ===== ======== ======== =========
-GPD   286      285      99.65
+GPD   286      286      100.00
 GED   286      286      100.00
 DPD   286      286      100.00
 DED   286      286      100.00
@@ -228,11 +280,6 @@ RD    286      286      100.00
 OE    285      285      100.00
 SA    285      285      100.00
 ===== ======== ======== =========
-
-The one miss is a gate program disturb inside one word (aggressor 0x00033
-bit 36, victim bit 4), a pair that differs only in index bit 5 (section 3.2).
-On the shared build, campaign seeds 2 and 3 gave 100.00% and 99.95%, the
-miss again of that kind.
 
 6 Tests
 =======
@@ -248,10 +295,16 @@ Test                       Build     Checks
 campaign_control           Shared    Fault-free run at scaled widths logs nothing
 campaign_shared            Shared    2,000 faults, detection target
 campaign_width_scaling     Shared    OE fault, same records at nominal and scaled widths
-campaign_width_scaling_sa  Shared    SA1 fault, same records at nominal and scaled widths
+campaign_width_scaling_sa  Shared    SA0 fault, same records at nominal and scaled widths
 campaign_rom_run_time      Shared    Run-time target, one macro
 campaign_log_pop           Shared    LOG_ADDR read right after a pop write
+campaign_gpd_pairs         Shared    GPD in one word at every ordered bit pair, first
+                                     victim bit 4 with aggressor bit 68, each found
+                                     by a read of its word with the victim bit 0
 dedicated_rom_run_time     Dedicated Run-time target from START ROM, four macros,
                                      fault-free, nothing logged
 dedicated_campaign_share   Dedicated Faults 0 to 399 of the campaign
+dedicated_gpd_pairs        Dedicated GPD in one word, one pair a macro (aggressor and
+                                     victim bits 68 and 4, 4 and 68, 36 and 4, 70 and
+                                     38), first record at the victim word
 ========================== ========= ================================================

@@ -2,4 +2,5 @@
 rtl/zmb_instr_rom.sv
 dv/model/zmb_flash_pkg.sv
 dv/model/zmb_flash_model.sv
+dv/campaign/tb_campaign_pkg.sv
 dv/campaign/tb_campaign.sv

@@ -6,6 +6,7 @@ module tb_campaign;
 
   import zmb_pkg::*;
   import zmb_flash_pkg::*;
+  import tb_campaign_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Geometry and timing
@@ -17,7 +18,14 @@ module tb_campaign;
   localparam int T_ACC = 2;
   localparam int T_HV = 2;
   localparam int WATCHDOG_LIMIT = 1024;
-  localparam int KINDS = 7;
+
+  // Elements of the ROM March
+  localparam int ROM_ELEMENTS = 28;
+
+  // Words of the in-word disturb test, one pair each in a run, in
+  // different sectors and rows
+  localparam int PAIR_WORDS = 4;
+  localparam logic [16:0] PAIR_WORD[PAIR_WORDS] = '{17'h2B, 17'h05, 17'h4E, 17'h72};
 
   // Scaled widths of the campaign: program 8, soft 4, erase 4 ticks of 2
   localparam int SCALED_PROG_WIDTH = 8;
@@ -179,6 +187,7 @@ module tb_campaign;
   zmb_flash_array  cells;
   string           kind_names     [KINDS] = '{"GPD", "GED", "DPD", "DED", "RD", "OE", "SA"};
   int              errors;
+  int              checks;
 
   // Widths in use, also given to the model
   int unsigned     prog_width;
@@ -188,8 +197,13 @@ module tb_campaign;
 
   // Result of the last program run
   string           records        [    $];
+  fail_record_t    record_fields  [    $];
   int unsigned     overflow_count;
   int              detect_element;
+
+  // A run that stops on a record waits for one at each of these words, or
+  // for the first record when there are none
+  addr_t           watched_words  [    $];
   int              elements_run;
   longint unsigned element_start  [    $];
   longint unsigned element_end    [    $];
@@ -198,6 +212,11 @@ module tb_campaign;
   function automatic void error(string text);
     errors++;
     $display("ERROR: %s", text);
+  endfunction
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) error(text);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -272,6 +291,7 @@ module tb_campaign;
     bit [31:0] expected[3];
     bit [31:0] overflow;
     fail_type_e fail_type;
+    fail_record_t fields;
 
     apb_read(REG_STATUS, status);
     if (status[STATUS_END_CODE+:4] != END_OK)
@@ -289,7 +309,17 @@ module tb_campaign;
       if (!head[31]) break;
       for (int i = 0; i < 3; i++) apb_read(REG_LOG_DATA0 + i, data[i]);
       for (int i = 0; i < 3; i++) apb_read(REG_LOG_EXP0 + i, expected[i]);
-      fail_type = fail_type_e'(head[23:21]);
+      fail_type        = fail_type_e'(head[23:21]);
+      fields           = '0;
+      fields.macro     = macro_t'(head[18:17]);
+      fields.addr      = addr_t'(head[16:0]);
+      fields.elem_id   = data[2][15:8];
+      fields.op_index  = head[20:19];
+      fields.fail_type = fail_type;
+      fields.pulses    = head[27:24];
+      fields.rdata     = {data[2][7:0], data[1], data[0]};
+      fields.expected  = {expected[2][7:0], expected[1], expected[0]};
+      record_fields.push_back(fields);
       records.push_back($sformatf(
                         "element %0d %s addr %05h op %0d pulses %0d rdata %02h%08h%08h expected %02h%08h%08h",
                         data[2][15:8],
@@ -321,18 +351,19 @@ module tb_campaign;
     word     = rom_data;
   endtask
 
-  // Widths are scaled on the way to the wrapper when asked, the rest of the
-  // program is replayed as the controller would issue it
-  function automatic bit [21:0] scale(reg_addr_t register, bit [21:0] value, bit scaled);
-    if (!scaled) return value;
-    case (register)
-      REG_PROG_WIDTH:     return SCALED_PROG_WIDTH;
-      REG_SOFT_WIDTH:     return SCALED_SOFT_WIDTH;
-      REG_ERASE_WIDTH:    return SCALED_ERASE_WIDTH;
-      REG_ERASE_PRESCALE: return SCALED_ERASE_PRESCALE;
-      default:            return value;
-    endcase
-  endfunction
+  // The ROM March takes its pulse widths from the wrapper, so they are set
+  // before the program: the reset values, or the campaign's scaled ones
+  task automatic write_widths(bit scaled);
+    prog_width     = scaled ? SCALED_PROG_WIDTH : PROG_WIDTH_RESET;
+    soft_width     = scaled ? SCALED_SOFT_WIDTH : SOFT_WIDTH_RESET;
+    erase_width    = scaled ? SCALED_ERASE_WIDTH : ERASE_WIDTH_RESET;
+    erase_prescale = scaled ? SCALED_ERASE_PRESCALE : ERASE_PRESCALE_RESET;
+    apb_write(REG_PROG_WIDTH, prog_width);
+    apb_write(REG_SOFT_WIDTH, soft_width);
+    apb_write(REG_ERASE_WIDTH, erase_width);
+    apb_write(REG_ERASE_PRESCALE, erase_prescale);
+    apply_widths();
+  endtask
 
   task automatic run_element(bit [31:0] element);
     element_t payload = element_t'(element);
@@ -349,6 +380,14 @@ module tb_campaign;
     elements_run++;
   endtask
 
+  function automatic bit watched_found();
+    foreach (watched_words[w]) begin
+      fail_record_t hits[$] = record_fields.find_first with (item.addr == watched_words[w]);
+      if (hits.size() == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic run_rom(bit scaled, bit stop_on_record);
     bit [31:0] word;
     bit [31:0] status;
@@ -358,6 +397,7 @@ module tb_campaign;
     bit [ 3:0] mask;
 
     records.delete();
+    record_fields.delete();
     element_start.delete();
     element_end.delete();
     element_ids.delete();
@@ -368,7 +408,9 @@ module tb_campaign;
     loop_count     = 0;
     last_error     = 1'b0;
     mask           = 4'h0;
+    write_widths(scaled);
 
+    // The program is replayed as the controller would issue it
     forever begin
       fetch(pc, word);
       pc = (pc + 1) % 64;
@@ -379,7 +421,7 @@ module tb_campaign;
 
         OPCODE_WRITE_REG: begin
           reg_addr_t register = word[27:22];
-          bit [21:0] value = scale(register, word[21:0], scaled);
+          bit [21:0] value = word[21:0];
           if (mask[0]) apb_write(int'(register), 32'(value));
           case (register)
             REG_PROG_WIDTH:     prog_width = value;
@@ -402,7 +444,7 @@ module tb_campaign;
             drain_log(element[31:24]);
             if (detect_element == 0 && (records.size() != 0 || overflow_count != 0))
               detect_element = element[31:24];
-            if (stop_on_record && detect_element != 0) break;
+            if (stop_on_record && detect_element != 0 && watched_found()) break;
           end
         end
 
@@ -435,15 +477,15 @@ module tb_campaign;
     run_rom(1'b1, 1'b0);
     $display("control run: %0d elements, %0d records, overflow %0d, %0d cycles", elements_run,
              records.size(), overflow_count, element_end[$] - element_start[0]);
-    foreach (records[i]) error($sformatf("fault-free run logged: %s", records[i]));
-    if (elements_run != 26) error($sformatf("%0d elements run, the ROM holds 26", elements_run));
+    foreach (records[i]) $display("fault-free run logged: %s", records[i]);
+    check(records.size() == 0 && overflow_count == 0, "fault-free run logged records");
+    check(elements_run == ROM_ELEMENTS, $sformatf(
+          "%0d elements run, the ROM March has %0d", elements_run, ROM_ELEMENTS));
   endtask
 
   function automatic zmb_flash_fault draw(int campaign_seed, int index);
-    process         thread = process::self();
-    zmb_flash_fault fault;
-    thread.srandom(campaign_seed * 1000003 + index);
-    fault = cells.draw_fault(fault_kind_e'(index % KINDS), 0, 0);
+    zmb_flash_fault fault = campaign_fault(campaign_seed, index, SECTOR_BITS, ROW_BITS, COL_BITS);
+    if (fault == null) $fatal(1, "TEST FAILED: fault %0d could not be drawn", index);
     return fault;
   endfunction
 
@@ -477,6 +519,7 @@ module tb_campaign;
       cells.add_fault(fault);
       run_rom(1'b1, 1'b1);
       drawn[index%KINDS]++;
+      checks++;
       if (detect_element != 0) begin
         detected[index%KINDS]++;
         total_detected++;
@@ -502,7 +545,7 @@ module tb_campaign;
     foreach (misses[i]) $display("%s", misses[i]);
     $display("TARGET fault_detection percent=%.2f limit=98 %s", percent,
              percent >= 98.0 ? "PASS" : "FAIL");
-    if (percent < 98.0) error("fault detection below 98%");
+    check(percent >= 98.0, "fault detection below 98%");
   endtask
 
   // Same fault at nominal and at scaled widths: the records must agree
@@ -531,12 +574,13 @@ module tb_campaign;
     $display("fault %0d: %s", index, fault.to_string());
     $display("%0d records at scaled widths, %0d at nominal widths", scaled_records.size(),
              nominal_records.size());
-    if (scaled_records.size() == 0) error("the fault logged no record");
-    if (scaled_records.size() != nominal_records.size()) error("record counts differ");
+    check(scaled_records.size() != 0, "the fault logged no record");
+    check(scaled_records.size() == nominal_records.size(), "record counts differ");
     foreach (scaled_records[i]) begin
       $display("  %s", scaled_records[i]);
-      if (i < nominal_records.size() && scaled_records[i] != nominal_records[i])
-        error($sformatf("record %0d differs, nominal: %s", i, nominal_records[i]));
+      if (i < nominal_records.size())
+        check(scaled_records[i] == nominal_records[i], $sformatf(
+              "record %0d differs, nominal: %s", i, nominal_records[i]));
     end
   endtask
 
@@ -551,7 +595,8 @@ module tb_campaign;
     cycle_limit = cycle + 40_000_000;
     prepare_run();
     run_rom(1'b0, 1'b0);
-    foreach (records[i]) error($sformatf("fault-free run logged: %s", records[i]));
+    foreach (records[i]) $display("fault-free run logged: %s", records[i]);
+    check(records.size() == 0 && overflow_count == 0, "fault-free run logged records");
 
     // Each macro operation is charged to the element whose window holds its start
     foreach (element_start[e]) element_model.push_back(0);
@@ -579,35 +624,101 @@ module tb_campaign;
     $display("run %0d cycles, model pulse + recovery + read %0d cycles", run_cycles, model_total);
     $display("TARGET rom_run_time ratio=%.4f limit=1.02 %s", ratio,
              ratio <= 1.02 ? "PASS" : "FAIL");
-    if (ratio > 1.02) error("ROM March run time over 1.02");
+    check(ratio <= 1.02, "ROM March run time over 1.02");
+  endtask
+
+  // Gate program disturb inside one word at every ordered pair of bit
+  // positions, at the smallest shift of the model's range. Victim bit 4 with
+  // aggressor bit 68 comes first, a pair that differs only in index bit 6.
+  // A run holds one pair in each of the pair words.
+  task automatic test_gpd_pairs();
+    int             aggressors  [$];
+    int             victims     [$];
+    int             missed;
+    zmb_flash_fault fault;
+    fail_record_t   first_record[$];
+
+    aggressors.push_back(68);
+    victims.push_back(4);
+    for (int victim = 0; victim < DATA_W; victim++) begin
+      for (int aggressor = 0; aggressor < DATA_W; aggressor++) begin
+        if (victim != aggressor && !(victim == 4 && aggressor == 68)) begin
+          aggressors.push_back(aggressor);
+          victims.push_back(victim);
+        end
+      end
+    end
+
+    cells.log_enable = 1'b0;
+    cycle_limit = cycle + 200_000 * longint'(victims.size() / PAIR_WORDS + 1);
+    missed = 0;
+    for (int first = 0; first < victims.size(); first += PAIR_WORDS) begin
+      prepare_run();
+      watched_words.delete();
+      for (int i = first; i < first + PAIR_WORDS && i < victims.size(); i++) begin
+        fault                = new(FAULT_GPD);
+        fault.aggressor_addr = PAIR_WORD[i-first];
+        fault.aggressor_bit  = aggressors[i];
+        fault.victim_addr    = PAIR_WORD[i-first];
+        fault.victim_bit     = victims[i];
+        fault.amount         = PROGRAM_DISTURB_MIN;
+        cells.add_fault(fault);
+        watched_words.push_back(PAIR_WORD[i-first]);
+      end
+      run_rom(1'b1, 1'b1);
+
+      for (int i = first; i < first + PAIR_WORDS && i < victims.size(); i++) begin
+        addr_t word = PAIR_WORD[i-first];
+        string pair = $sformatf("aggressor bit %0d, victim bit %0d", aggressors[i], victims[i]);
+        first_record = record_fields.find_first with (item.addr == word);
+        check(first_record.size() != 0, $sformatf("missed: %s", pair));
+        if (first_record.size() == 0) begin
+          missed++;
+          continue;
+        end
+        $display("%s: element %0d %s at %05h", pair, first_record[0].elem_id,
+                 first_record[0].fail_type.name(), word);
+        check(first_record[0].fail_type == FAIL_READ, $sformatf(
+              "%s: first record is %s", pair, first_record[0].fail_type.name()));
+        check(
+            first_record[0].rdata[victims[i]] == 1'b0 &&
+                  first_record[0].expected[victims[i]] == 1'b1,
+            $sformatf("%s: victim bit not the failing bit", pair));
+      end
+    end
+    watched_words.delete();
+    $display("in-word pairs: %0d detected of %0d", victims.size() - missed, victims.size());
   endtask
 
   // Back-to-back APB: a LOG_ADDR read right after the pop write
   task automatic test_log_pop();
     zmb_flash_fault        fault = new(FAULT_SA);
+    bit             [31:0] word;
     bit             [31:0] element;
+    element_t              first_element;
     bit             [31:0] status;
     bit             [31:0] head                  [4];
     bit             [31:0] data                  [4];
+    int                    pc;
 
     prepare_run();
     fault.victim_addr = 17'h26;
     fault.victim_bit  = 36;
     fault.stuck_value = 1'b1;
     cells.add_fault(fault);
-    prog_width     = SCALED_PROG_WIDTH;
-    soft_width     = SCALED_SOFT_WIDTH;
-    erase_width    = SCALED_ERASE_WIDTH;
-    erase_prescale = SCALED_ERASE_PRESCALE;
-    apply_widths();
-    apb_write(REG_PROG_WIDTH, prog_width);
-    apb_write(REG_SOFT_WIDTH, soft_width);
-    apb_write(REG_ERASE_WIDTH, erase_width);
-    apb_write(REG_ERASE_PRESCALE, erase_prescale);
+    write_widths(1'b1);
     apb_write(REG_SIZE, 1 << SECTOR_BITS);
 
-    // erase, then program D0 and read it: a program fail and a read fail at 0x26
-    fetch(11, element);
+    // erase with the ROM's first element, then program D0 and read it: a
+    // program fail and a read fail at 0x26
+    pc = 0;
+    do begin
+      fetch(pc, word);
+      pc++;
+    end while (int'(word[31:28]) != OPCODE_ELEMENT && pc < 64);
+    fetch(pc, element);
+    first_element = element_t'(element);
+    check(first_element.op[0] == OP_ERASE, "the ROM's first element is not an erase");
     run_element(element);
     run_element(
         {8'd40, 1'b0, 1'b0, COUNT_BINARY, 1'b0, 4'd0, 3'd0, 3'd0, OP_READ0, OP_PROGRAM, 2'd1, 1'b0
@@ -624,15 +735,14 @@ module tb_campaign;
     $display("first head  %08h data2 %08h", head[0], data[0]);
     $display("second head %08h data2 %08h, log count %0d", head[1], data[1],
              status[STATUS_LOG_COUNT+:5]);
-    if (status[STATUS_LOG_COUNT+:5] != 1) error("one pop removed more than one record");
-    if (head[1] == head[0])
-      error("LOG_ADDR read after the pop write still shows the popped record");
+    check(status[STATUS_LOG_COUNT+:5] == 1, "one pop removed more than one record");
+    check(head[1] != head[0], "LOG_ADDR read after the pop write still shows the popped record");
 
     // configuration read right after its write
     apb_write(REG_SOFT_WIDTH, 32'd7);
     apb_read(REG_SOFT_WIDTH, data[2]);
     $display("SOFT_WIDTH read right after a write of 7: %0d", data[2]);
-    if (data[2] != 7) error("configuration read after its write returns the old value");
+    check(data[2] == 7, "configuration read after its write returns the old value");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -642,6 +752,7 @@ module tb_campaign;
     string test;
 
     errors         = 0;
+    checks         = 0;
     cycle_limit    = 1_000_000;
     rst_n          = 1'b0;
     psel           = 1'b0;
@@ -665,15 +776,16 @@ module tb_campaign;
       "campaign":      test_campaign();
       "width_scaling": test_width_scaling();
       "run_time":      test_run_time();
+      "gpd_pairs":     test_gpd_pairs();
       "log_pop":       test_log_pop();
       default:         error($sformatf("unknown test %s", test));
     endcase
 
-    if (cells.protocol_errors != 0)
-      error($sformatf("%0d macro protocol violations", cells.protocol_errors));
-    if (errors == 0) $display("TEST PASSED");
+    check(cells.protocol_errors == 0, $sformatf(
+          "%0d macro protocol violations", cells.protocol_errors));
+    if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else begin
-      $display("TEST FAILED: %0d errors", errors);
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
     $finish;

@@ -6,6 +6,7 @@ module tb_dedicated_campaign;
 
   import zmb_pkg::*;
   import zmb_flash_pkg::*;
+  import tb_campaign_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Geometry and timing
@@ -17,7 +18,6 @@ module tb_dedicated_campaign;
   localparam int T_ACC = 2;
   localparam int T_HV = 2;
   localparam int WATCHDOG_LIMIT = 1024;
-  localparam int KINDS = 7;
   localparam int SECTORS = 1 << SECTOR_BITS;
   localparam int WORDS = 1 << (SECTOR_BITS + ROW_BITS + COL_BITS);
   localparam int PROGRAM_WORDS = 64;
@@ -30,13 +30,15 @@ module tb_dedicated_campaign;
 
   // System port commands
   localparam logic [3:0] SYS_STATUS = 4'd0;
-  localparam logic [3:0] SYS_LOAD_RAM = 4'd1;
   localparam logic [3:0] SYS_WRITE_SPARE = 4'd2;
   localparam logic [3:0] SYS_START = 4'd4;
   localparam logic [3:0] SYS_WRAPPER_READ = 4'd6;
+  localparam logic [3:0] SYS_WRAPPER_WRITE = 4'd7;
 
-  localparam int OPCODE_WRITE_REG = 2;
   localparam int OPCODE_ELEMENT = 3;
+
+  // Word of the in-word disturb test
+  localparam logic [16:0] PAIR_WORD = 17'h2B;
 
   // ---------------------------------------------------------------------------
   // Clock, reset, watchdog
@@ -163,8 +165,8 @@ module tb_dedicated_campaign;
   // ---------------------------------------------------------------------------
   // Reference copy of the ROM
   // ---------------------------------------------------------------------------
-  // Read apart from the DUT's own ROM, so the RAM copy and the op counts
-  // come from the same constant table
+  // Read apart from the DUT's own ROM, so the op counts come from the same
+  // constant table
   logic        rom_read;
   logic [ 5:0] rom_addr;
   logic [31:0] rom_data;
@@ -184,11 +186,17 @@ module tb_dedicated_campaign;
   zmb_flash_array cells[N_MACROS];
   string kind_names[KINDS] = '{"GPD", "GED", "DPD", "DED", "RD", "OE", "SA"};
   int errors;
+  int checks;
   bit [31:0] rom_words[PROGRAM_WORDS];
 
   function automatic void error(string text);
     errors++;
     $display("ERROR: %s", text);
+  endfunction
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) error(text);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -238,16 +246,15 @@ module tb_dedicated_campaign;
     end
   endtask
 
-  function automatic bit [31:0] scaled(bit [31:0] word);
-    if (int'(word[31:28]) != OPCODE_WRITE_REG) return word;
-    case (reg_addr_t'(word[27:22]))
-      REG_PROG_WIDTH:     return {word[31:22], 22'(SCALED_PROG_WIDTH)};
-      REG_SOFT_WIDTH:     return {word[31:22], 22'(SCALED_SOFT_WIDTH)};
-      REG_ERASE_WIDTH:    return {word[31:22], 22'(SCALED_ERASE_WIDTH)};
-      REG_ERASE_PRESCALE: return {word[31:22], 22'(SCALED_ERASE_PRESCALE)};
-      default:            return word;
-    endcase
-  endfunction
+  // The ROM March takes its pulse widths from each wrapper
+  task automatic write_scaled_widths();
+    for (int m = 0; m < N_MACROS; m++) begin
+      sys_command(SYS_WRAPPER_WRITE, m, int'(REG_PROG_WIDTH), SCALED_PROG_WIDTH);
+      sys_command(SYS_WRAPPER_WRITE, m, int'(REG_SOFT_WIDTH), SCALED_SOFT_WIDTH);
+      sys_command(SYS_WRAPPER_WRITE, m, int'(REG_ERASE_WIDTH), SCALED_ERASE_WIDTH);
+      sys_command(SYS_WRAPPER_WRITE, m, int'(REG_ERASE_PRESCALE), SCALED_ERASE_PRESCALE);
+    end
+  endtask
 
   task automatic reset_dut();
     @(negedge clk);
@@ -275,17 +282,18 @@ module tb_dedicated_campaign;
       sys_command(SYS_WRITE_SPARE, m, 0, 32'((64'd1 << SECTORS) - 1));
       sys_command(SYS_WRITE_SPARE, m, 1, 32'd0);
     end
+    if (scaled_widths) write_scaled_widths();
   endtask
 
   // START accepted to the rise of done, in cycles
-  task automatic run_program(bit from_ram, output longint unsigned run_cycles);
+  task automatic run_program(output longint unsigned run_cycles);
     longint unsigned start_cycle;
-    sys_command(SYS_START, 0, from_ram ? 1 : 0, 32'd0);
+    sys_command(SYS_START, 0, 0, 32'd0);
     start_cycle = cycle;
     do @(posedge clk); while (done !== 1'b1);
     run_cycles = cycle - start_cycle;
     sys_command(SYS_STATUS, 0, 0, 32'd0);
-    if (halted === 1'b1) error("controller halted in continue mode");
+    check(halted !== 1'b1, "controller halted in continue mode");
   endtask
 
   // Records logged or counted by a wrapper over the whole program
@@ -295,9 +303,8 @@ module tb_dedicated_campaign;
     wrapper_read(wrapper, REG_STATUS, status);
     wrapper_read(wrapper, REG_OVERFLOW, overflow);
     count = int'(status[STATUS_LOG_COUNT+:5]) + int'(overflow[23:0]);
-    if (status[STATUS_END_CODE+:4] != END_OK)
-      error($sformatf(
-            "wrapper %0d: last element ended with code %0d", wrapper, status[STATUS_END_CODE+:4]));
+    check(status[STATUS_END_CODE+:4] == END_OK, $sformatf(
+          "wrapper %0d: last element ended with code %0d", wrapper, status[STATUS_END_CODE+:4]));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -338,11 +345,11 @@ module tb_dedicated_campaign;
       end
 
     prepare_run(1'b0);
-    run_program(1'b0, run_cycles);
-    if (fail !== 1'b0) error("fault-free run ended with fail");
+    run_program(run_cycles);
+    check(fail === 1'b0, "fault-free run ended with fail");
     for (int m = 0; m < N_MACROS; m++) begin
       logged(m, count);
-      if (count != 0) error($sformatf("fault-free macro %0d logged %0d records", m, count));
+      check(count == 0, $sformatf("fault-free macro %0d logged %0d records", m, count));
       position[m] = 0;
     end
 
@@ -367,9 +374,7 @@ module tb_dedicated_campaign;
       model_total += slowest;
     end
     for (int m = 0; m < N_MACROS; m++)
-      if (position[m] != cells[m].op_log.size())
-        error(
-            $sformatf(
+      check(position[m] == cells[m].op_log.size(), $sformatf(
             "macro %0d: %0d ops beyond the ROM's elements", m, cells[m].op_log.size() - position[m]
             ));
 
@@ -380,10 +385,10 @@ module tb_dedicated_campaign;
              model_total);
     $display("TARGET rom_run_time ratio=%.4f limit=1.02 %s", ratio,
              ratio <= 1.02 ? "PASS" : "FAIL");
-    if (ratio > 1.02) error("ROM March run time over 1.02");
+    check(ratio <= 1.02, "ROM March run time over 1.02");
   endtask
 
-  // The ROM program, widths scaled, from the RAM; one fault per macro per run
+  // The ROM program from START ROM at scaled widths, one fault per macro a run
   task automatic test_campaign();
     int              campaign_seed;
     int              first;
@@ -408,22 +413,20 @@ module tb_dedicated_campaign;
     end
     total_detected = 0;
 
-    fetch_rom();
     for (int index = first; index < first + count; index += N_MACROS) begin
       prepare_run(1'b1);
-      foreach (rom_words[pc]) sys_command(SYS_LOAD_RAM, 0, pc, scaled(rom_words[pc]));
       for (int m = 0; m < N_MACROS && index + m < first + count; m++) begin
-        process thread = process::self();
-        thread.srandom(campaign_seed * 1000003 + index + m);
-        faults[m] = cells[m].draw_fault(fault_kind_e'((index + m) % KINDS), 0, 0);
+        faults[m] = campaign_fault(campaign_seed, index + m, SECTOR_BITS, ROW_BITS, COL_BITS);
+        if (faults[m] == null) $fatal(1, "TEST FAILED: fault %0d could not be drawn", index + m);
         cells[m].add_fault(faults[m]);
       end
-      run_program(1'b1, run_cycles);
+      run_program(run_cycles);
 
       for (int m = 0; m < N_MACROS && index + m < first + count; m++) begin
         int kind = (index + m) % KINDS;
         logged(m, records);
         drawn[kind]++;
+        checks++;
         if (records != 0) begin
           detected[kind]++;
           total_detected++;
@@ -452,7 +455,51 @@ module tb_dedicated_campaign;
     foreach (misses[i]) $display("%s", misses[i]);
     $display("TARGET fault_detection percent=%.2f limit=98 %s", percent,
              percent >= 98.0 ? "PASS" : "FAIL");
-    if (percent < 98.0) error("fault detection below 98%");
+    check(percent >= 98.0, "fault detection below 98%");
+  endtask
+
+  // Gate program disturb inside one word, one pair a macro, at the smallest
+  // shift of the model's range. The bit positions of each pair differ only in
+  // index bit 6, index bit 5, or both.
+  task automatic test_gpd_pairs();
+    int                     aggressors    [N_MACROS] = '{68, 4, 36, 70};
+    int                     victims       [N_MACROS] = '{4, 68, 4, 38};
+    zmb_flash_fault         faults        [N_MACROS];
+    longint unsigned        run_cycles;
+    bit              [31:0] head;
+    bit              [31:0] data          [       3];
+    bit              [31:0] expected      [       3];
+    data_t                  read_word;
+    data_t                  expected_word;
+
+    cycle_limit = cycle + 2_000_000;
+    prepare_run(1'b1);
+    for (int m = 0; m < N_MACROS; m++) begin
+      faults[m]                = new(FAULT_GPD);
+      faults[m].aggressor_addr = PAIR_WORD;
+      faults[m].aggressor_bit  = aggressors[m];
+      faults[m].victim_addr    = PAIR_WORD;
+      faults[m].victim_bit     = victims[m];
+      faults[m].amount         = PROGRAM_DISTURB_MIN;
+      cells[m].add_fault(faults[m]);
+    end
+    run_program(run_cycles);
+    check(fail === 1'b1, "the program ended without fail");
+
+    // The log head is the first record of each wrapper
+    for (int m = 0; m < N_MACROS; m++) begin
+      wrapper_read(m, REG_LOG_ADDR, head);
+      for (int i = 0; i < 3; i++) wrapper_read(m, reg_addr_t'(REG_LOG_DATA0 + i), data[i]);
+      for (int i = 0; i < 3; i++) wrapper_read(m, reg_addr_t'(REG_LOG_EXP0 + i), expected[i]);
+      read_word     = {data[2][7:0], data[1], data[0]};
+      expected_word = {expected[2][7:0], expected[1], expected[0]};
+      $display("macro %0d, %s: element %0d type %0d at %05h", m, faults[m].to_string(),
+               data[2][15:8], head[23:21], head[16:0]);
+      check(head[31] && head[16:0] == PAIR_WORD && fail_type_e'(head[23:21]) == FAIL_READ,
+            $sformatf("macro %0d: first record %08h", m, head));
+      check(read_word[victims[m]] == 1'b0 && expected_word[victims[m]] == 1'b1, $sformatf(
+            "macro %0d: victim bit not the failing bit", m));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -462,6 +509,7 @@ module tb_dedicated_campaign;
     string test;
 
     errors      = 0;
+    checks      = 0;
     cycle_limit = 1_000_000;
     rst_n       = 1'b0;
     sys_valid   = 1'b0;
@@ -476,17 +524,18 @@ module tb_dedicated_campaign;
 
     if (!$value$plusargs("TEST=%s", test)) test = "run_time";
     case (test)
-      "campaign": test_campaign();
-      "run_time": test_run_time();
-      default:    error($sformatf("unknown test %s", test));
+      "campaign":  test_campaign();
+      "run_time":  test_run_time();
+      "gpd_pairs": test_gpd_pairs();
+      default:     error($sformatf("unknown test %s", test));
     endcase
 
     foreach (cells[m])
-    if (cells[m].protocol_errors != 0)
-      error($sformatf("macro %0d: %0d protocol violations", m, cells[m].protocol_errors));
-    if (errors == 0) $display("TEST PASSED");
+    check(cells[m].protocol_errors == 0, $sformatf(
+          "macro %0d: %0d protocol violations", m, cells[m].protocol_errors));
+    if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else begin
-      $display("TEST FAILED: %0d errors", errors);
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
     $finish;
