@@ -533,7 +533,7 @@ module tb_dedicated_top;
       check(status[STATUS_FINISH] && !status[STATUS_BUSY] && status[STATUS_END_CODE+:4] == END_OK,
             $sformatf("wrapper %0d: STATUS %08h after the ROM program", m, status));
       wrapper_read(m, REG_ELEMENT, word);
-      check(word[31:24] == 8'd26, $sformatf("wrapper %0d: last element %08h", m, word));
+      check(word[31:24] == 8'd28, $sformatf("wrapper %0d: last element %08h", m, word));
       if (!mask[m]) begin
         check(count == 0 && overflow[23:0] == 0, $sformatf(
               "fault-free wrapper %0d logged records", m));
