@@ -713,6 +713,11 @@ tested in parallel. Wrapper k tests macro k, and its fail records carry
 macro index k. The functional read port, the macro ports and their rules are
 those of the shared variant (sections 2, 8 and 9).
 
+The ROM program sets the range, macro and mode of every present wrapper and
+runs with the pulse widths and pulse maximums that each wrapper holds. They
+reset to the nominal values and can be changed through the system port before
+the program starts.
+
 11.1 Top ports
 --------------
 
