@@ -923,4 +923,60 @@ module zmb_flash_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_preempt || i_abort || i_halt_mode)
                    take_op |=> s_eventually o_op_ready);
 
+  // Invariants behind the progress proof
+  a_program_only_in_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prog_r |-> state_r == S_PULSE);
+
+  a_erase_only_in_pulse_or_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   erase_r |-> phase_r == PH_ERASE && (state_r == S_PULSE ||
+                   (state_r == S_WAIT && action_r == ACT_RESUME && suspend_r)));
+
+  a_next_pulse_below_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == S_WAIT && action_r == ACT_PULSE |->
+                   ((phase_r == PH_SOFT) ? (soft_r < soft_limit) :
+                   (pulses_r < ((phase_r == PH_ERASE) ? erase_limit : prog_limit))));
+
+  a_codes_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   phase_r <= PH_SOFT && check_phase_r <= PH_SOFT && action_r <= ACT_RESUME);
+
+  // Busy watchdog. A test access waits in S_WAIT while not yielded and with
+  // no preempt or abort registered, and an abort waits in S_ABORT. The
+  // WATCHDOG_LIMIT-th busy cycle of a wait gives the TIMEOUT record and then
+  // the TIMEOUT end record, and no earlier busy cycle does.
+  logic test_waiting;
+  logic abort_waiting;
+  logic timeout_record;
+  logic timeout_end;
+
+  assign test_waiting = state_r == S_WAIT && !yield_r && !preempt_r && !aborting;
+  assign abort_waiting = state_r == S_ABORT;
+  assign timeout_record = result_valid_r && result_r.kind == RES_TIMEOUT && result_r.fail;
+  assign timeout_end = result_valid_r && result_r.kind == RES_END &&
+                       result_r.end_code == END_TIMEOUT;
+
+  a_wait_times_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_rst_n && test_waiting && busy)[*WATCHDOG_LIMIT] |=>
+                   timeout_record && !read_r && !prog_r && !erase_r ##1 timeout_end);
+
+  a_abort_wait_times_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_rst_n && abort_waiting && busy)[*WATCHDOG_LIMIT] |=>
+                   timeout_record && !read_r && !prog_r && !erase_r ##1 timeout_end);
+
+  // verilog_format: off
+  a_wait_no_early_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && test_waiting && !$past(test_waiting) ##0
+                   (i_rst_n && test_waiting && busy)[*1:WATCHDOG_LIMIT-1] |=> !timeout_record);
+
+  a_abort_wait_no_early_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && abort_waiting && !$past(abort_waiting) ##0
+                   (i_rst_n && abort_waiting && busy)[*1:WATCHDOG_LIMIT-1] |=> !timeout_record);
+  // verilog_format: on
+
 endmodule

@@ -395,4 +395,21 @@ module zmb_func_arbiter
     else $error("zmb_func_arbiter: macro %0d address or margin moved after busy", m);
   end
 
+  // Busy watchdog: a read that has not started WATCHDOG_LIMIT cycles after its
+  // address phase gets ERROR there, never earlier, and a started read ends
+  // with OKAY T_ACC + 1 cycles after its start.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && read_accept && !read_start ##1 (i_rst_n && !read_start)[*WATCHDOG_LIMIT-1]
+      |=> o_hresp && !o_hreadyout)
+  else $error("zmb_func_arbiter: waiting read not ended at the watchdog limit");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && read_accept && !read_start ##1 (i_rst_n && !read_start)[*1:WATCHDOG_LIMIT-1]
+      |-> !o_hresp && !o_hreadyout)
+  else $error("zmb_func_arbiter: waiting read ended before the watchdog limit");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && read_start |=> (!o_hreadyout && !o_hresp)[*T_ACC] ##1 (o_hreadyout && !o_hresp))
+  else $error("zmb_func_arbiter: started read not ended with OKAY after T_ACC + 1 cycles");
+
 endmodule

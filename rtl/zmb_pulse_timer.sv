@@ -71,4 +71,7 @@ module zmb_pulse_timer
       cycles_left_r
   ));
 
+  a_cycles_within_prescale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cycles_left_r <= prescale_r);
+
 endmodule
