@@ -3,13 +3,16 @@
 # =============================================================================
 
 # A macro of two words (one sector, one row bit), widths of one cycle and at
-# most two pulses keep the longest op, a mass erase with soft programming of
-# both words, near 42 cycles. The check is bounded. At depth 80 it covers
-# every op taken up to cycle 31 after reset.
+# most two pulses keep every op short: the bound holds at 43 cycles and
+# fails at 42. The proof is by induction, at a depth above the bound because
+# the counter restarts at every take and only a window that reaches back to
+# a take ties it to the sequencer state. The strengthening invariants of the
+# harness rule out unreachable stalls, such as a pulse held with no preempt
+# or a pulse count past its maximum.
 
 [options]
-mode bmc
-depth 80
+mode prove
+depth 52
 
 [engines]
 smtbmc yices

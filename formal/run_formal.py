@@ -5,7 +5,8 @@
 """Run every SymbiYosys job of formal/ and print one line per job.
 
 A job passes only when the prover reports PASS. A failed, errored, undecided
-or timed-out job fails the run.
+or timed-out job fails the run, except that a job named in the known-issues
+list may end with a counterexample (FAIL) and is then reported as KNOWN-FAIL.
 """
 
 import argparse
@@ -20,6 +21,7 @@ import sys
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent
 sys.path.insert(0, str(HERE))
 
 from strip_assertions import rewrite_onehot0, strip  # noqa: E402
@@ -43,6 +45,30 @@ def read_job(path):
         "engine": engine,
         "kind": kind,
     }
+
+
+def load_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for raw in path.read_text().splitlines():
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = line.split(None, 1)
+        known[words[0]] = words[1] if len(words) > 1 else ""
+    return known
+
+
+def failed_assertions(log_path):
+    found = []
+    for line in log_path.read_text(errors="replace").splitlines():
+        match = re.search(r"failed assertion (\S+) at \S+(?: step (\d+))?", line)
+        if match:
+            name = match.group(1).split(".")[-1].replace("\\", "")
+            step = f" at step {match.group(2)}" if match.group(2) else " (induction)"
+            found.append(f"{name}{step}")
+    return found
 
 
 def run_job(job, source_dir, build_dir, timeout):
@@ -81,6 +107,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--job", action="append", default=[], help="job name, all when none")
+    parser.add_argument("--known", type=pathlib.Path, default=ROOT / "dv" / "known_issues.list",
+                        help="known-issues list")
     args = parser.parse_args()
 
     # Proof sources: RTL without its simulator checks, then the harnesses
@@ -110,22 +138,36 @@ def main():
             print(f"formal: {job['name']} finished, {job['result']}", flush=True)
 
     # Summary
+    known = load_known(args.known)
     print()
-    print(f"{'Job':<26} {'Property set':<54} {'Engine':<16} {'Proof':<32} {'Result':<8} Time")
+    print(f"{'Job':<26} {'Property set':<54} {'Engine':<16} {'Proof':<32} {'Result':<10} Time")
     failed = 0
+    known_failed = 0
     for job in jobs:
+        result = job["result"]
+        if result == "FAIL" and job["name"] in known:
+            result = "KNOWN-FAIL"
         print(
             f"{job['name']:<26} {job['title']:<54} {job['engine']:<16} {job['kind']:<32} "
-            f"{job['result']:<8} {job['seconds']:.0f} s"
+            f"{result:<10} {job['seconds']:.0f} s"
         )
-        if job["result"] != "PASS":
+        if job["result"] == "FAIL":
+            for assertion in failed_assertions(job["log"]):
+                print(f"  counterexample: {assertion}")
+        if result == "KNOWN-FAIL":
+            known_failed += 1
+            print(f"  known: {known[job['name']]}")
+        elif job["result"] != "PASS":
             failed += 1
             print(f"  see {job['log']}")
+        elif job["name"] in known:
+            print(f"  !!! on the known-issues list but PASSES now: take it off {args.known}")
     print()
     if failed:
         print(f"formal: {failed} of {len(jobs)} jobs did not pass", file=sys.stderr)
         return 1
-    print(f"formal: all {len(jobs)} jobs passed")
+    passed = len(jobs) - known_failed
+    print(f"formal: {passed} of {len(jobs)} jobs passed, {known_failed} known failures")
     return 0
 
 

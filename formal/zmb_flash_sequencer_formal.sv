@@ -261,6 +261,58 @@ module zmb_flash_sequencer_formal
   if (CHECK_PROGRESS) begin : gen_progress
     op_finishes_in_bound :
     assert property (@(posedge i_clk) !check || waited_r <= WAIT_W'(PROGRESS_LIMIT));
+
+    // -------------------------------------------------------------------------
+    // Strengthening invariants
+    // -------------------------------------------------------------------------
+    // Induction also starts from unreachable states, such as a stalled pulse
+    // or a pulse count past its maximum. These facts rule them out, and are
+    // proved along with the bound.
+    localparam logic [2:0] STATE_WAIT = 3'd1;
+    localparam logic [2:0] STATE_PULSE = 3'd4;
+    localparam logic [2:0] PHASE_ERASE = 3'd2;
+    localparam logic [2:0] PHASE_SOFT = 3'd4;
+    localparam logic [2:0] PHASE_LAST = 3'd4;
+    localparam logic [1:0] ACTION_PULSE = 2'd1;
+    localparam logic [1:0] ACTION_RESUME = 2'd2;
+
+    logic pulse_due;
+
+    assign pulse_due = u_dut.state_r == STATE_WAIT && u_dut.action_r == ACTION_PULSE;
+
+    program_only_in_pulse :
+    assert property (@(posedge i_clk) !check || !u_dut.prog_r || u_dut.state_r == STATE_PULSE);
+
+    erase_only_in_pulse_or_parked :
+    assert property (@(posedge i_clk)
+      !check || !u_dut.erase_r ||
+        (u_dut.phase_r == PHASE_ERASE &&
+         (u_dut.state_r == STATE_PULSE ||
+          (u_dut.state_r == STATE_WAIT && u_dut.action_r == ACTION_RESUME && u_dut.suspend_r))));
+
+    pulse_stops_only_for_preempt :
+    assert property (@(posedge i_clk)
+      !check || u_dut.state_r != STATE_PULSE || pulse || u_dut.preempt_r);
+
+    next_pulse_below_maximum :
+    assert property (@(posedge i_clk)
+      !check || !pulse_due ||
+        (u_dut.phase_r == PHASE_SOFT ? u_dut.soft_r < SOFT_PULSES_MAX : u_dut.pulses_r < PULSES_MAX));
+
+    pulse_counts_within_maxima :
+    assert property (@(posedge i_clk)
+      !check || (u_dut.pulses_r <= PULSES_MAX && u_dut.soft_r <= SOFT_PULSES_MAX));
+
+    timer_within_widths :
+    assert property (@(posedge i_clk)
+      !check || (u_dut.u_pulse_timer.ticks_left_r < width_t'(WIDTH_MAX) &&
+                 u_dut.u_pulse_timer.prescale_r <= width_t'(PRESCALE_MAX) &&
+                 u_dut.u_pulse_timer.cycles_left_r <= u_dut.u_pulse_timer.prescale_r));
+
+    codes_valid :
+    assert property (@(posedge i_clk)
+      !check || (u_dut.phase_r <= PHASE_LAST && u_dut.check_phase_r <= PHASE_LAST &&
+                 u_dut.action_r <= ACTION_RESUME));
   end
 
 endmodule

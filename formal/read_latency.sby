@@ -1,0 +1,37 @@
+# =============================================================================
+# read_latency.sby: read within L_idle + 4 at T_ACC 2, T_HV 2
+# =============================================================================
+
+# The shared top at two macros of eight words, with the wrapper replaced by
+# the real sequencer under free ops, configuration, start and abort, and the
+# APB block by free spare maps. Each macro is busy exactly in its pulses and
+# the T_HV cycles after them. AHB reads are free under AHB-Lite rules, and
+# reads that meet an abort are left out (job read_latency_abort).
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --no-implicit-memories -f files.f --top zmb_shared_formal -G T_ACC=2 -G T_HV=2
+prep -top zmb_shared_formal
+
+[files]
+zmb_pkg.sv
+zmb_pulse_timer.sv
+zmb_flash_sequencer.sv
+zmb_func_arbiter.sv
+zmb_shared_top.sv
+zmb_shared_standins.sv
+zmb_shared_formal.sv
+
+[file files.f]
+zmb_pkg.sv
+zmb_pulse_timer.sv
+zmb_flash_sequencer.sv
+zmb_func_arbiter.sv
+zmb_shared_top.sv
+zmb_shared_standins.sv
+zmb_shared_formal.sv
