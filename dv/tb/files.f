@@ -5,3 +5,4 @@ dv/tb/zmb_tb_if.sv
 dv/tb/tb_shared_cover.sv
 dv/tb/zmb_tb_pkg.sv
 dv/tb/tb_shared_top.sv
+dv/tb/tb_read_latency_checks.sv
