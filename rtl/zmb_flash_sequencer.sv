@@ -974,35 +974,35 @@ module zmb_flash_sequencer
   // the TIMEOUT end record, and no earlier busy cycle does.
   logic test_waiting;
   logic abort_waiting;
-  logic timeout_record;
+  logic check_timeout_out;
   logic timeout_end;
 
   assign test_waiting = state_r == S_WAIT && !yield_r && !preempt_r && !aborting;
   assign abort_waiting = state_r == S_ABORT;
-  assign timeout_record = result_valid_r && result_r.kind == RES_TIMEOUT && result_r.fail;
+  assign check_timeout_out = result_valid_r && result_r.kind == RES_TIMEOUT && result_r.fail;
   assign timeout_end = result_valid_r && result_r.kind == RES_END &&
                        result_r.end_code == END_TIMEOUT;
 
   a_wait_times_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_rst_n && test_waiting && busy)[*WATCHDOG_LIMIT] |=>
-                   timeout_record && !read_r && !prog_r && !erase_r ##1 timeout_end);
+                   check_timeout_out && !read_r && !prog_r && !erase_r ##1 timeout_end);
 
   a_abort_wait_times_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_rst_n && abort_waiting && busy)[*WATCHDOG_LIMIT] |=>
-                   timeout_record && !read_r && !prog_r && !erase_r ##1 timeout_end);
+                   check_timeout_out && !read_r && !prog_r && !erase_r ##1 timeout_end);
 
   // verilog_format: off
   a_wait_no_early_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rst_n && test_waiting && !$past(test_waiting) ##0
-                   (i_rst_n && test_waiting && busy)[*1:WATCHDOG_LIMIT-1] |=> !timeout_record);
+                   (i_rst_n && test_waiting && busy)[*1:WATCHDOG_LIMIT-1] |=> !check_timeout_out);
 
   a_abort_wait_no_early_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rst_n && abort_waiting && !$past(abort_waiting) ##0
-                   (i_rst_n && abort_waiting && busy)[*1:WATCHDOG_LIMIT-1] |=> !timeout_record);
+                   (i_rst_n && abort_waiting && busy)[*1:WATCHDOG_LIMIT-1] |=> !check_timeout_out);
   // verilog_format: on
 
 endmodule
