@@ -23,6 +23,7 @@ module zmb_wrapper
     output logic                            o_wir_refused,
     input  logic                            i_reg_write,
     input  logic                            i_reg_read,
+    input  reg_addr_t                       i_reg_read_addr,
     input  reg_addr_t                       i_reg_addr,
     input  reg_data_t                       i_reg_wdata,
     output reg_data_t                       o_reg_rdata,
@@ -115,6 +116,7 @@ module zmb_apb_regs
     input  logic                           i_wir_refused,
     output logic                           o_reg_write,
     output logic                           o_reg_read,
+    output reg_addr_t                      o_reg_read_addr,
     output reg_addr_t                      o_reg_addr,
     output reg_data_t                      o_reg_wdata,
     input  reg_data_t                      i_reg_rdata,
@@ -135,6 +137,7 @@ module zmb_apb_regs
   assign o_wir_data  = '0;
   assign o_reg_write = 1'b0;
   assign o_reg_read  = 1'b0;
+  assign o_reg_read_addr = '0;
   assign o_reg_addr  = '0;
   assign o_reg_wdata = '0;
   assign o_spare_map = zmb_shared_formal.i_spare_map;
