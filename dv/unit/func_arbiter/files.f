@@ -5,3 +5,4 @@ dv/unit/func_arbiter/tb_func_arbiter_macro.sv
 dv/unit/func_arbiter/tb_func_arbiter_stub.sv
 dv/unit/func_arbiter/tb_func_arbiter.sv
 dv/unit/func_arbiter/tb_func_arbiter_wide.sv
+dv/unit/func_arbiter/tb_func_arbiter_t_acc_4.sv

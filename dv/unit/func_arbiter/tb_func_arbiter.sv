@@ -166,6 +166,14 @@ module tb_func_arbiter
     $fatal(1, "TEST FAILED: %s", reason);
   endtask
 
+  // Comparisons of seen against expected, for the pass line
+  int checks = 0;
+
+  task automatic check_that(bit ok, string reason);
+    checks++;
+    if (!ok) fail(reason);
+  endtask
+
   int okay_count;
   int error_count;
   int idle_path_count;
@@ -331,6 +339,7 @@ module tb_func_arbiter
     limit = link_reset_near ? LATENCY_LIMIT + T_HV : LATENCY_LIMIT;
     expect_error = t.decode_error || t.watchdog || t.reset_seen;
     last_okay_valid = 1'b0;
+    checks++;
     if (!t.ours) begin
       if (hresp !== 1'b0) begin
         fail("ERROR on a transfer to another slave");
@@ -346,6 +355,7 @@ module tb_func_arbiter
       if (t.reset_seen) begin
         reset_error_count++;
       end else if (t.decode_error) begin
+        checks++;
         if (latency != 2) begin
           fail($sformatf("decode ERROR took %0d cycles", latency));
         end
@@ -354,6 +364,7 @@ module tb_func_arbiter
         else if (t.range_error) range_error_count++;
         else spare_error_count++;
       end else begin
+        checks++;
         if (latency != WATCHDOG_LIMIT + 1) begin
           fail($sformatf("watchdog ERROR after %0d cycles", latency));
         end
@@ -361,6 +372,7 @@ module tb_func_arbiter
       end
       return;
     end
+    checks += 2;
     if ({hrdata_check, hrdata} !== t.data) begin
       reason = $sformatf("HRDATA %h %h, expected %h", hrdata_check, hrdata, t.data);
       fail($sformatf("%s, macro %0d word %h", reason, t.macro, t.word));
@@ -369,6 +381,7 @@ module tb_func_arbiter
       reason = activity_name(t.activity);
       fail($sformatf("latency %0d over the limit, stub activity %s", latency, reason));
     end
+    if ((t.idle_path || t.kept) && !link_reset_near) checks++;
     if ((t.idle_path || t.kept) && !link_reset_near && latency != L_IDLE) begin
       reason = t.kept ? "kept" : "idle";
       fail($sformatf("latency %0d on the %s path", latency, reason));
@@ -381,9 +394,8 @@ module tb_func_arbiter
     end
     if (t.kept) kept_count++;
     if (t.busy_at_accept) busy_wait_count++;
-    if (t.locked_at_accept && t.spare_at_accept) begin
-      fail("read of a spare sector served while locked");
-    end
+    check_that(!(t.locked_at_accept && t.spare_at_accept),
+               "read of a spare sector served while locked");
     if (t.spare_at_accept) spare_okay_count++;
     if (t.locked_at_accept) locked_okay_count++;
     activity_count[t.activity]++;
@@ -412,6 +424,7 @@ module tb_func_arbiter
       address_claim = request.valid && !request.decode_error && request.macro == m;
       data_claim = data_phase.valid && data_phase.ours && !data_phase.decode_error
                  && data_phase.macro == m && !data_phase.reset_seen;
+      checks++;
       if (address_claim && preempt[m] !== 1'b1) begin
         fail($sformatf("no preempt on macro %0d in the address phase", m));
       end
@@ -676,9 +689,8 @@ module tb_func_arbiter
       wait_plan(4);
     end
     wait_idle();
-    if (idle_path_count < 300 || idle_latency_min != L_IDLE || idle_latency_max != L_IDLE) begin
-      fail($sformatf("idle latency %0d..%0d", idle_latency_min, idle_latency_max));
-    end
+    check_that(idle_path_count >= 300 && idle_latency_min == L_IDLE && idle_latency_max == L_IDLE,
+               $sformatf("idle latency %0d..%0d", idle_latency_min, idle_latency_max));
     $display("L_idle = %0d cycles over %0d idle-path reads (%0d kept)", idle_latency_max,
              idle_path_count, kept_count);
     $display("TARGET arbiter_idle_latency cycles=%0d expected=%0d PASS", idle_latency_max, L_IDLE);
@@ -699,9 +711,8 @@ module tb_func_arbiter
     for (int a = 0; a < ACT_COUNT; a++) begin
       $display("latency with stub %s: %5d reads, worst %0d (L_idle + %0d)", padded_name(a),
                activity_count[a], activity_worst[a], activity_worst[a] - L_IDLE);
-      if (activity_count[a] == 0) begin
-        fail($sformatf("no read met stub state %s", activity_name(a)));
-      end
+      check_that(activity_count[a] != 0,
+                 $sformatf("no read met stub state %s", activity_name(a)));
     end
     splits = 0;
     for (int m = 0; m < N_MACROS; m++) begin
@@ -730,9 +741,8 @@ module tb_func_arbiter
     wait_idle();
     $display("spare: %0d ERROR while locked, %0d served unlocked, %0d served locked",
              spare_error_count, spare_okay_count, locked_okay_count);
-    if (spare_error_count == 0 || spare_okay_count == 0 || locked_okay_count == 0) begin
-      fail("spare sector cases not all reached");
-    end
+    check_that(spare_error_count != 0 && spare_okay_count != 0 && locked_okay_count != 0,
+               "spare sector cases not all reached");
   endtask
 
   task automatic test_bad_access();
@@ -768,9 +778,7 @@ module tb_func_arbiter
     repeat (20) push_access(0, random_word());
     wait_idle();
     $display("watchdog: %0d ERROR responses after %0d cycles", watchdog_count, WATCHDOG_LIMIT + 1);
-    if (watchdog_count != 6) begin
-      fail("watchdog count");
-    end
+    check_that(watchdog_count == 6, "watchdog count");
   endtask
 
   task automatic test_reset_address_phase();
@@ -794,9 +802,8 @@ module tb_func_arbiter
       tick(2);
     end
     $display("reset in the address phase: %0d ERROR responses", reset_error_count);
-    if (reset_error_count != 40) begin
-      fail("reset in the address phase did not give ERROR every time");
-    end
+    check_that(reset_error_count == 40,
+               "reset in the address phase did not give ERROR every time");
   endtask
 
   task automatic test_reset_data_phase();
@@ -814,9 +821,7 @@ module tb_func_arbiter
     end
     $display("reset in the data phase: %0d ERROR responses, %0d OKAY", reset_error_count,
              okay_count);
-    if (reset_error_count < 40) begin
-      fail("too few transfers met the reset in their data phase");
-    end
+    check_that(reset_error_count >= 40, "too few transfers met the reset in their data phase");
   endtask
 
   task automatic test_first_cycle_after_reset();
@@ -834,9 +839,7 @@ module tb_func_arbiter
     end
     $display("first cycle after reset: %0d OKAY, %0d ERROR, %0d waited for busy", okay_count,
              error_count, busy_wait_count);
-    if (okay_count != 80 || error_count != 0) begin
-      fail("access after reset not served");
-    end
+    check_that(okay_count == 80 && error_count == 0, "access after reset not served");
   endtask
 
   task automatic test_final_pulse_cycle();
@@ -854,16 +857,14 @@ module tb_func_arbiter
       last_preempts = stub_last_preempts[target];
       push_access(target, random_word());
       wait_idle();
-      if (stub_last_preempts[target] != last_preempts + 1) begin
-        fail("preempt did not land in the final pulse cycle");
-      end
+      check_that(stub_last_preempts[target] == last_preempts + 1,
+                 "preempt did not land in the final pulse cycle");
       stub_mode[target] = MODE_IDLE;
       target = (target + 1) % N_MACROS;
     end
     $display("read in the final pulse cycle: 24 reads, worst latency %0d", worst_latency);
-    if (worst_latency != L_IDLE + T_HV + 1) begin
-      fail($sformatf("final-cycle latency %0d, expected %0d", worst_latency, L_IDLE + T_HV + 1));
-    end
+    check_that(worst_latency == L_IDLE + T_HV + 1, $sformatf(
+               "final-cycle latency %0d, expected %0d", worst_latency, L_IDLE + T_HV + 1));
   endtask
 
   task automatic test_random();
@@ -907,9 +908,8 @@ module tb_func_arbiter
     wait_idle();
     while (cycle < reset_cycle + 4) tick();
     tick(T_HV + 2);
-    if (macro_req[macro] !== test_flash[macro]) begin
-      fail($sformatf("pins of macro %0d not returned after the link reset", macro));
-    end
+    check_that(macro_req[macro] === test_flash[macro],
+               $sformatf("pins of macro %0d not returned after the link reset", macro));
   endtask
 
   task automatic test_link_reset_read_in_flight();
@@ -924,9 +924,7 @@ module tb_func_arbiter
     end
     $display("link reset, read in flight: %0d reads under a held erase, %0d erases lowered",
              held_reads, port_lowered);
-    if (held_reads == 0 || port_lowered == 0) begin
-      fail("link reset under a read not reached");
-    end
+    check_that(held_reads != 0 && port_lowered != 0, "link reset under a read not reached");
   endtask
 
   task automatic test_link_reset_read_start();
@@ -939,9 +937,7 @@ module tb_func_arbiter
     end
     $display("link reset, read about to start: %0d reads started at the reset, %0d lowered",
              reset_starts, port_lowered);
-    if (reset_starts == 0 || port_lowered == 0) begin
-      fail("read start at a link reset not reached");
-    end
+    check_that(reset_starts != 0 && port_lowered != 0, "read start at a link reset not reached");
   endtask
 
   task automatic test_link_reset_random();
@@ -1000,12 +996,13 @@ module tb_func_arbiter
     endcase
 
     tick(10);
-    if (!resets_injected && arbiter_reads != okay_count) begin
-      fail($sformatf("%0d macro reads for %0d OKAY responses", arbiter_reads, okay_count));
+    if (!resets_injected) begin
+      check_that(arbiter_reads == okay_count,
+                 $sformatf("%0d macro reads for %0d OKAY responses", arbiter_reads, okay_count));
     end
     $display("%s: %0d OKAY, %0d ERROR, %0d macro reads, %0d cycles", test, okay_count, error_count,
              arbiter_reads, cycle);
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 
