@@ -2,8 +2,11 @@
 // tb_flash_sequencer.sv: flash operation sequencer unit testbench
 // =============================================================================
 
-module tb_flash_sequencer;
+module tb_flash_sequencer
   import zmb_pkg::*;
+#(
+    parameter int T_ACC = 2
+);
 
   // ---------------------------------------------------------------------------
   // Geometry and timing
@@ -11,7 +14,6 @@ module tb_flash_sequencer;
   localparam int SECTOR_BITS = 2;
   localparam int ROW_BITS = 3;
   localparam int COL_BITS = 2;
-  localparam int T_ACC = 2;
   localparam int T_HV = 2;
   localparam int WATCHDOG_LIMIT = 40;
   localparam int OFFSET_BITS = ROW_BITS + COL_BITS;
@@ -20,7 +22,9 @@ module tb_flash_sequencer;
   localparam int SECTORS = 1 << SECTOR_BITS;
   localparam int SECTOR_WORDS = 1 << OFFSET_BITS;
   localparam longint CYCLE_LIMIT = 400000;
-  localparam longint READ_LATENCY = 4;
+  // Longest wait from preempt to functional read: the issue edge of an idle
+  // read plus the added latency max(T_ACC, T_HV + 1) of the specification
+  localparam longint READ_LATENCY = longint'(((T_ACC > T_HV + 1) ? T_ACC : T_HV + 1) + 1);
   localparam data_t ONES = '1;
 
   // Loop bounds kept in variables, so that Verilator does not unroll the
@@ -133,6 +137,14 @@ module tb_flash_sequencer;
     if (cycle > CYCLE_LIMIT) fail("watchdog");
   end
 
+  // Comparisons of seen against expected, for the pass line
+  int checks = 0;
+
+  task automatic check_that(logic ok, string reason);
+    checks++;
+    if (!ok) fail(reason);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test knobs, written by the test thread only
   // ---------------------------------------------------------------------------
@@ -146,6 +158,7 @@ module tb_flash_sequencer;
   int        cfg_recovery_extra = 0;
   int        cfg_start_busy = 0;
   int        cfg_abort_busy = 0;
+  int        cfg_release_busy = 0;
   int        model_load_req = 0;
   int        arb_rate = 0;
   int        arb_keep_max = 1;
@@ -191,6 +204,7 @@ module tb_flash_sequencer;
   logic    stuck_now = 1'b0;
   int      extra_busy = 0;
   logic    abort_due = 1'b0;
+  logic    model_preempt_q = 1'b0;
 
   addr_t   arb_addr;
   logic    arb_read;
@@ -214,6 +228,7 @@ module tb_flash_sequencer;
   addr_t   access_addr;
   margin_e access_margin;
   logic    access_test;
+  data_t   access_data;
   data_t   rdata_q;
   data_t   arb_expected;
   logic    hv_event;
@@ -267,16 +282,20 @@ module tb_flash_sequencer;
 
     // Busy stretches without a pulse
     // The stretch of an abort waits for the end of a read in flight, because
-    // busy is never high during a read.
+    // busy is never high during a read. The release stretch starts in the
+    // first cycle after a functional read gives the macro back.
     if (abort && cfg_abort_busy > 0) abort_due = 1'b1;
     if (start && cfg_start_busy > 0) begin
       extra_busy <= cfg_start_busy;
     end else if (abort_due && !m_read) begin
       abort_due = 1'b0;
       extra_busy <= cfg_abort_busy;
+    end else if (cfg_release_busy > 0 && model_preempt_q && !preempt) begin
+      extra_busy <= cfg_release_busy;
     end else if (extra_busy > 0) begin
       extra_busy <= extra_busy - 1;
     end
+    model_preempt_q <= preempt;
 
     // Program and soft program
     if (seq_pins.prog) begin
@@ -318,7 +337,8 @@ module tb_flash_sequencer;
       end
     end
 
-    // Read access: data valid in the last cycle of the access only
+    // Read access: data valid in the last cycle of the access only, so the
+    // word taken at the start is shown T_ACC - 1 cycles later
     value = data_t'({$urandom(), $urandom(), $urandom()});
     if (read_start) begin
       since_start <= 1;
@@ -326,11 +346,13 @@ module tb_flash_sequencer;
       access_addr   = m_addr;
       access_margin = m_margin;
       access_test   = !yield;
-      value         = cell_read(int'(m_addr), m_margin);
-      if (yield) arb_expected <= value;
+      access_data   = cell_read(int'(m_addr), m_margin);
+      if (T_ACC == 2) value = access_data;
+      if (yield) arb_expected <= access_data;
     end else begin
       if (since_start < 100) since_start <= since_start + 1;
       if (access_left > 0) access_left <= access_left - 1;
+      if (access_left == 2) value = access_data;
     end
     rdata_q      <= value;
 
@@ -595,8 +617,11 @@ module tb_flash_sequencer;
         end
         ARB_WAIT: begin
           if (preempt && yield && !model_busy) begin
-            if (check_latency && cycle + 1 - arb_raised > READ_LATENCY)
-              fail($sformatf("functional read waited %0d cycles", cycle + 1 - arb_raised));
+            if (check_latency) begin
+              checks++;
+              if (cycle + 1 - arb_raised > READ_LATENCY)
+                fail($sformatf("functional read waited %0d cycles", cycle + 1 - arb_raised));
+            end
             if (cycle + 1 - arb_raised > longint'(arb_worst))
               arb_worst = int'(cycle + 1 - arb_raised);
             arb_read <= 1'b1;
@@ -607,6 +632,7 @@ module tb_flash_sequencer;
         end
         default: begin
           if (arb_count == T_ACC) begin
+            checks++;
             if (rdata_q != arb_expected) fail("functional read data");
             arb_read <= 1'b0;
             arb_reads++;
@@ -951,6 +977,7 @@ module tb_flash_sequencer;
   endfunction
 
   task automatic compare_results();
+    checks++;
     if (got_res.size() != exp_res.size())
       fail($sformatf("%0d records, expected %0d", got_res.size(), exp_res.size()));
     foreach (exp_res[i]) begin
@@ -958,6 +985,7 @@ module tb_flash_sequencer;
       result_t e;
       g = got_res[i];
       e = exp_res[i];
+      checks++;
       if (e.kind == RES_END) begin
         if (g.kind != RES_END || g.end_code != e.end_code)
           fail($sformatf("record %0d: got %s, expected %s", i, res_text(g), res_text(e)));
@@ -992,6 +1020,7 @@ module tb_flash_sequencer;
     g = 0;
     optional_seen = 0;
     foreach (exp_trace[i]) begin
+      checks++;
       if (g < got_trace.size() && trace_match(got_trace[g], exp_trace[i])) begin
         if (exp_trace[i].optional) optional_seen++;
         g++;
@@ -1010,6 +1039,7 @@ module tb_flash_sequencer;
              ));
       end
     end
+    checks++;
     if (g != got_trace.size())
       fail($sformatf("%0d macro operations, %0d expected", got_trace.size(), g));
     dropped_seen = optional_seen;
@@ -1029,6 +1059,7 @@ module tb_flash_sequencer;
     for (int i = from + 1; i < got_trace.size(); i++) begin
       if (got_trace[i].kind == TR_READ && got_trace[i-1].kind == TR_READ) begin
         gap = got_trace[i].start - got_trace[i-1].start;
+        checks++;
         strict = (got_trace[i-1].margin == MARGIN_NORMAL && got_trace[i].margin == MARGIN_NORMAL) ||
             (sweep_margin(got_trace[i-1].margin) && sweep_margin(got_trace[i].margin) &&
             !(got_trace[i-1].margin == MARGIN_OVER_ERASE && i >= 2 &&
@@ -1079,8 +1110,8 @@ module tb_flash_sequencer;
     rst_n <= 1'b1;
     wait_cycles(2);
     run_test(test);
-    if (pops_while_blocked != 0) fail("op taken while diagnosis was busy or halted");
-    $display("TEST PASSED");
+    check_that(pops_while_blocked == 0, "op taken while diagnosis was busy or halted");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 

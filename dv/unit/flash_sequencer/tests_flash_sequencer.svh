@@ -77,7 +77,8 @@ task automatic test_program_single();
   program_words(6, 1, 1'b1);
   finish_checks();
   foreach (got_res[i])
-    if (got_res[i].kind == RES_PROGRAM && got_res[i].pulses != 1) fail("program took more pulses");
+    if (got_res[i].kind == RES_PROGRAM)
+      check_that(got_res[i].pulses == 1, "program took more pulses");
 endtask
 
 task automatic test_program_multi();
@@ -88,7 +89,7 @@ task automatic test_program_multi();
   finish_checks();
   multi = 0;
   foreach (got_res[i]) if (got_res[i].kind == RES_PROGRAM && got_res[i].pulses > 1) multi++;
-  if (multi == 0) fail("no program needed a second pulse");
+  check_that(multi != 0, "no program needed a second pulse");
 endtask
 
 task automatic test_program_exhaust();
@@ -115,8 +116,8 @@ task automatic test_program_exhaust();
   ops.push_back(end_op());
   run_and_check(ops, 1'b1);
   finish_checks();
-  if (!(got_res[0].fail && got_res[0].pulses == 4)) fail("exhaustion at 4 pulses");
-  if (!(got_res[3].fail && got_res[3].pulses == 1)) fail("maximum 0 runs one pulse");
+  check_that(got_res[0].fail && got_res[0].pulses == 4, "exhaustion at 4 pulses");
+  check_that(got_res[3].fail && got_res[3].pulses == 1, "maximum 0 runs one pulse");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -142,7 +143,7 @@ task automatic test_erase_resume();
   run_and_check(ops, 1'b1);
   finish_checks();
   erases = count_kind(TR_ERASE, 0);
-  if (erases != 3) fail($sformatf("%0d erase pulses, expected 3", erases));
+  check_that(erases == 3, $sformatf("%0d erase pulses, expected 3", erases));
 endtask
 
 task automatic test_erase_exhaust();
@@ -158,10 +159,10 @@ task automatic test_erase_exhaust();
   ops.push_back(end_op());
   run_and_check(ops, 1'b1);
   finish_checks();
-  if (got_res.size() != 2 || got_res[0].kind != RES_ERASE || got_res[0].pulses != 3)
-    fail("erase exhaustion record");
+  check_that(got_res.size() == 2 && got_res[0].kind == RES_ERASE && got_res[0].pulses == 3,
+             "erase exhaustion record");
   // Every failing verify of word 7 also leaves one dropped read of word 8
-  if (count_kind(TR_READ, 0) != 7 + 3 + 3) fail("sweep went on after the erase failed");
+  check_that(count_kind(TR_READ, 0) == 7 + 3 + 3, "sweep went on after the erase failed");
 endtask
 
 task automatic test_over_erase();
@@ -187,8 +188,8 @@ task automatic test_over_erase();
   finish_checks();
   repaired = 0;
   foreach (got_res[i]) if (got_res[i].kind == RES_REPAIRED) repaired++;
-  if (repaired != 4) fail("over-erase repairs");
-  if (got_res[4].kind != RES_OVER_ERASE || got_res[4].pulses != 4) fail("over-erase exhaustion");
+  check_that(repaired == 4, "over-erase repairs");
+  check_that(got_res[4].kind == RES_OVER_ERASE && got_res[4].pulses == 4, "over-erase exhaustion");
 endtask
 
 // Failing words at the ends of both sweeps
@@ -217,7 +218,7 @@ task automatic test_sweep_edges();
   ops.push_back(end_op());
   run_and_check(ops, 1'b1);
   finish_checks();
-  if (dropped_seen != 4) fail($sformatf("%0d dropped sweep reads, expected 4", dropped_seen));
+  check_that(dropped_seen == 4, $sformatf("%0d dropped sweep reads, expected 4", dropped_seen));
 endtask
 
 task automatic test_mass_erase();
@@ -233,7 +234,7 @@ task automatic test_mass_erase();
   ops.push_back(end_op());
   run_and_check(ops, 1'b1);
   finish_checks();
-  if (count_kind(TR_ERASE, 0) != 3) fail("mass erase pulses");
+  check_that(count_kind(TR_ERASE, 0) == 3, "mass erase pulses");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -256,11 +257,11 @@ task automatic test_watchdog();
   exp_res.push_back(make_res(RES_END, 1'b0, '0, '0, 0, '0, '0, END_TIMEOUT));
   begin_cycle = cycle;
   run_command(ops);
-  if (cycle - begin_cycle < longint'(WATCHDOG_LIMIT)) fail("timeout came too early");
-  if (got_res_cycle[1] != got_res_cycle[0] + 1) fail("end did not follow the timeout at once");
-  if (got_trace.size() != 0) fail("macro accessed with busy stuck");
+  check_that(cycle - begin_cycle >= longint'(WATCHDOG_LIMIT), "timeout came too early");
+  check_that(got_res_cycle[1] == got_res_cycle[0] + 1, "end did not follow the timeout at once");
+  check_that(got_trace.size() == 0, "macro accessed with busy stuck");
   wait_cycles(10);
-  if (op_q.size() != 0) fail("queue not flushed after the timeout");
+  check_that(op_q.size() == 0, "queue not flushed after the timeout");
 
   // The next command waits for busy low again
   fork
@@ -286,7 +287,8 @@ task automatic test_watchdog();
   exp_res.push_back(make_res(RES_TIMEOUT, 1'b1, 12, 2, 0, '0, d, END_OK));
   exp_res.push_back(make_res(RES_END, 1'b0, '0, '0, 0, '0, '0, END_TIMEOUT));
   run_command(ops);
-  if (seq_pins.prog || seq_pins.read || seq_pins.erase) fail("strobe left high after a timeout");
+  check_that(!seq_pins.prog && !seq_pins.read && !seq_pins.erase,
+             "strobe left high after a timeout");
   finish_checks();
   cfg_stuck_after_prog = 1'b0;
 endtask
@@ -304,9 +306,10 @@ endtask
 task automatic check_aborted(int from);
   int count;
   count = got_res.size() - from;
-  if (count < 1 || got_res[$].kind != RES_END || got_res[$].end_code != END_ABORTED)
-    fail("no aborted end record");
+  check_that(count >= 1 && got_res[$].kind == RES_END && got_res[$].end_code == END_ABORTED,
+             "no aborted end record");
   for (int i = 0; i < count - 1; i++) begin
+    checks++;
     if (got_res[from+i] != exp_res[i])
       fail($sformatf(
            "record %0d before the abort: got %s, expected %s",
@@ -319,8 +322,8 @@ task automatic check_aborted(int from);
            )
            ));
   end
-  if (seq_pins.read || seq_pins.prog || seq_pins.erase || seq_pins.erase_mass || seq_pins.suspend)
-    fail("pins active after the aborted end");
+  check_that(!(seq_pins.read || seq_pins.prog || seq_pins.erase || seq_pins.erase_mass ||
+               seq_pins.suspend), "pins active after the aborted end");
 endtask
 
 // Runs a command, aborts it when the chosen condition holds
@@ -436,7 +439,7 @@ task automatic test_abort();
   run_command(ops);
   pulse_abort();
   wait_cycles(50);
-  if (got_res.size() != from + 2) fail("abort after the end produced a record");
+  check_that(got_res.size() == from + 2, "abort after the end produced a record");
 endtask
 
 // Random ops, functional traffic and an abort at a random time
@@ -486,7 +489,7 @@ task automatic test_abort_random();
     @(posedge clk);
     if (got_res.size() > from && got_res[$].kind == RES_END) begin
       for (int i = 0; i < exp_res.size(); i++)
-      if (got_res[from+i].kind != exp_res[i].kind) fail("record of a finished command");
+      check_that(got_res[from+i].kind == exp_res[i].kind, "record of a finished command");
     end else begin
       pulse_abort();
       for (int i = 0; i < 5000 && !(got_res.size() > from && got_res[$].kind == RES_END); i++)
@@ -494,7 +497,7 @@ task automatic test_abort_random();
       wait_cycles(2);
       if (got_res[$].end_code == END_OK) begin
         for (int i = 0; i < exp_res.size(); i++)
-        if (got_res[from+i] != exp_res[i]) fail("record of a command the abort missed");
+        check_that(got_res[from+i] == exp_res[i], "record of a command the abort missed");
       end else begin
         check_aborted(from);
       end
@@ -580,7 +583,7 @@ task automatic test_abort_mass_erase();
     abort_after_release(ops, delay);
     wait_cycles(20);
   end
-  if (suspends == suspended) fail("mass erase never suspended");
+  check_that(suspends != suspended, "mass erase never suspended");
 
   // A clean mass erase afterwards
   load_model();
@@ -589,10 +592,11 @@ task automatic test_abort_mass_erase();
   run_command(ops);
   wait_cycles(10);
   after_abort_watch = 1'b0;
-  if (got_res.size() < exp_res.size()) fail("clean mass erase lost records");
+  check_that(got_res.size() >= exp_res.size(), "clean mass erase lost records");
   for (int i = 0; i < exp_res.size(); i++) begin
     result_t g;
     g = got_res[got_res.size()-exp_res.size()+i];
+    checks++;
     if (g.kind != exp_res[i].kind || (g.kind != RES_END && g != exp_res[i]))
       fail($sformatf(
            "clean mass erase record %0d: got %s, expected %s", i, res_text(g), res_text(exp_res[i])
@@ -644,13 +648,14 @@ task automatic abort_after_read(queue_op_t ops[$], int delay, output logic late_
   for (limit = 0; limit < 5000 && !(got_res.size() > from && got_res[$].kind == RES_END); limit++)
     @(posedge clk);
   wait_cycles(3);
-  if (any_timeout(from)) fail($sformatf("timeout after an abort %0d cycles into the read", delay));
+  check_that(!any_timeout(from),
+             $sformatf("timeout after an abort %0d cycles into the read", delay));
   late_abort = 1'b0;
   if (got_res[$].end_code == END_ABORTED) begin
     check_aborted(from);
     late_abort = got_res.size() - from == exp_res.size();
-  end else if (got_res.size() - from != exp_res.size()) begin
-    fail("records of a command the abort missed");
+  end else begin
+    check_that(got_res.size() - from == exp_res.size(), "records of a command the abort missed");
   end
 endtask
 
@@ -688,9 +693,9 @@ task automatic test_watchdog_restart();
   run_and_check(ops, 1'b0);
   finish_checks();
   $display("  busy wait %0d cycles in all, longest %0d", busy_wait_total, busy_wait_longest);
-  if (any_timeout(0)) fail("timeout in a run of short waits");
-  if (busy_wait_longest >= WATCHDOG_LIMIT) fail("a single wait reached the limit");
-  if (busy_wait_total < 10 * WATCHDOG_LIMIT) fail("waits did not add up past the limit");
+  check_that(!any_timeout(0), "timeout in a run of short waits");
+  check_that(busy_wait_longest < WATCHDOG_LIMIT, "a single wait reached the limit");
+  check_that(busy_wait_total >= 10 * WATCHDOG_LIMIT, "waits did not add up past the limit");
 
   // Abort of a pulse that followed a long wait, with a long wait of its own
   cfg_recovery_extra = 0;
@@ -702,14 +707,14 @@ task automatic test_watchdog_restart();
   load_model();
   from = got_res.size();
   abort_case("pulse", ops);
-  if (any_timeout(from)) fail("timeout after the abort of a program pulse");
+  check_that(!any_timeout(from), "timeout after the abort of a program pulse");
   ops.delete();
   ops.push_back(make_op(QOP_ERASE, SECTOR_WORDS, ONES, 0, 1'b1));
   ops.push_back(end_op());
   load_model();
   from = got_res.size();
   abort_case("erase", ops);
-  if (any_timeout(from)) fail("timeout after the abort of an erase pulse");
+  check_that(!any_timeout(from), "timeout after the abort of an erase pulse");
 
   // Abort stepped over the end of a read that followed a long wait
   // The end op holds the sequencer for one cycle only, so several offsets are
@@ -724,7 +729,7 @@ task automatic test_watchdog_restart();
     if (late_abort) late++;
     wait_cycles(WATCHDOG_LIMIT);
   end
-  if (late == 0) fail("no abort landed after the last op");
+  check_that(late != 0, "no abort landed after the last op");
   cfg_start_busy = 0;
   cfg_abort_busy = 0;
 endtask
@@ -760,9 +765,9 @@ task automatic test_halt();
   ops.push_back(end_op());
   run_and_check(ops, 1'b0);
   finish_checks();
-  if (halts != 3) fail($sformatf("%0d halts, expected 3", halts));
-  if (got_res_cycle[$] - got_res_cycle[got_res_cycle.size()-2] < longint'(continue_delay))
-    fail("end record did not wait for continue");
+  check_that(halts == 3, $sformatf("%0d halts, expected 3", halts));
+  check_that(got_res_cycle[$] - got_res_cycle[got_res_cycle.size()-2] >= longint'(continue_delay),
+             "end record did not wait for continue");
   halt_watch = 1'b0;
   halt_mode  = 1'b0;
 endtask
@@ -832,9 +837,9 @@ task automatic test_preempt_random();
   $display("requests in read %0d, sweep %0d, program %0d, soft %0d, erase %0d, recovery %0d",
            hits[HIT_READ], hits[HIT_SWEEP], hits[HIT_PROGRAM], hits[HIT_SOFT], hits[HIT_ERASE],
            hits[HIT_RECOVERY]);
-  if (splits == 0 || suspends == 0 || arb_reads < 20) fail("preemption not exercised");
+  check_that(splits != 0 && suspends != 0 && arb_reads >= 20, "preemption not exercised");
   for (int kind = 0; kind < HIT_KINDS; kind++)
-    if (hits[kind] == 0) fail($sformatf("no functional read landed in case %0d", kind));
+    check_that(hits[kind] != 0, $sformatf("no functional read landed in case %0d", kind));
 endtask
 
 // Preempt in the last and in the second-to-last cycle of each pulse kind
@@ -899,15 +904,16 @@ task automatic test_preempt_last();
   finish_checks();
 
   // Erase: 2 pulses, soft: 2 pulses, program: 2 pulses
-  if (got_trace[0].segments != 1) fail("preempt in the last erase cycle suspended the erase");
-  if (count_kind(TR_ERASE, 0) != 2) fail("erase pulse count");
+  check_that(got_trace[0].segments == 1, "preempt in the last erase cycle suspended the erase");
+  check_that(count_kind(TR_ERASE, 0) == 2, "erase pulse count");
   for (int i = 0; i < got_trace.size(); i++) begin
-    if (got_trace[i].kind == TR_ERASE && i > 0 && got_trace[i].segments != 2)
-      fail("preempt before the last erase cycle did not suspend");
+    if (got_trace[i].kind == TR_ERASE && i > 0)
+      check_that(got_trace[i].segments == 2, "preempt before the last erase cycle did not suspend");
   end
-  if (got_trace[prog_index].segments != 1) fail("preempt in the last program cycle split it");
-  if (got_trace[prog_index+2].segments != 2) fail("preempt before the last cycle did not split");
-  if (arb_reads != 6) fail($sformatf("%0d functional reads, expected 6", arb_reads));
+  check_that(got_trace[prog_index].segments == 1, "preempt in the last program cycle split it");
+  check_that(got_trace[prog_index+2].segments == 2,
+             "preempt before the last cycle did not split");
+  check_that(arb_reads == 6, $sformatf("%0d functional reads, expected 6", arb_reads));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -954,7 +960,7 @@ task automatic test_reset();
   cmd_req++;
   for (int i = 0; i < 2000 && !(yield && seq_pins.erase && seq_pins.suspend && arb_read); i++)
     @(posedge clk);
-  if (!(seq_pins.erase && seq_pins.suspend)) fail("erase was not parked");
+  check_that(seq_pins.erase && seq_pins.suspend, "erase was not parked");
   reset_then_read(1);
 
   // Reset inside the recovery time of a suspend
@@ -964,10 +970,336 @@ task automatic test_reset();
   stage_ops = ops;
   cmd_req++;
   for (int i = 0; i < 2000 && !(seq_pins.suspend && !suspend_q); i++) @(posedge clk);
-  if (!(seq_pins.erase && seq_pins.suspend && model_busy)) fail("suspend did not rise");
+  check_that(seq_pins.erase && seq_pins.suspend && model_busy, "suspend did not rise");
   reset_then_read(2);
   wait_cycles(10);
   compare_results();
+endtask
+
+// -----------------------------------------------------------------------------
+// Event sweeps
+// -----------------------------------------------------------------------------
+// Each sweep runs its command once without the event and takes the cycle of a
+// reference point from the start pulse. The command is then run again with the
+// event placed at every cycle of a range around that point, so the range moves
+// with any change in the sequencer's timing.
+localparam int SWEEP_BEFORE = 6;
+localparam int SWEEP_AFTER = 3;
+
+longint start_stamp = -1;
+longint release_stamp = -1;
+longint functional_read_stamp = -1;
+int     resume_wait_aborts = 0;
+
+always @(posedge clk) begin
+  if (rst_n && start) start_stamp = cycle;
+  if (rst_n && preempt_q && !preempt) release_stamp = cycle;
+  if (rst_n && read_start && yield) functional_read_stamp = cycle;
+  // A released mass erase that has not resumed yet
+  if (rst_n && abort && seq_pins.erase && seq_pins.erase_mass && seq_pins.suspend && !yield &&
+      !preempt)
+    resume_wait_aborts++;
+end
+
+// Fresh model and empty scoreboards, so that each round is compared alone
+task automatic sweep_round_begin();
+  wait_cycles(2 * WATCHDOG_LIMIT);
+  load_model();
+  exp_res.delete();
+  exp_trace.delete();
+  got_res.delete();
+  got_res_cycle.delete();
+  got_trace.delete();
+  pulse_open     = 1'b0;
+  preempt_raises = 0;
+  arb_directed   = -1;
+endtask
+
+// Starts a command and returns the cycle of its start pulse. A preempt can
+// be placed from SWEEP_BEFORE cycles ahead of that pulse (preempt_lead), and
+// the task returns in the cycle before it.
+localparam longint NO_PREEMPT = -1000;
+
+task automatic launch(queue_op_t ops[$], longint preempt_lead, output longint stamp);
+  @(negedge clk);
+  stamp = cycle + 1 + SWEEP_BEFORE;
+  if (preempt_lead != NO_PREEMPT) begin
+    arb_directed = stamp + preempt_lead;
+    check_that(arb_directed > cycle, "preempt placed in the past");
+  end
+  repeat (SWEEP_BEFORE) @(negedge clk);
+  stage_ops = ops;
+  cmd_req++;
+endtask
+
+task automatic wait_end(longint stamp);
+  for (int i = 0; i < 5000 && !(got_res.size() > 0 && got_res[$].kind == RES_END); i++)
+    @(negedge clk);
+  check_that(start_stamp == stamp, "start pulse out of place");
+  check_that(got_res.size() > 0 && got_res[$].kind == RES_END, "command did not end");
+endtask
+
+// Abort high for exactly the cycle given
+task automatic abort_at(longint when);
+  check_that(cycle < when, "abort placed in the past");
+  while (cycle < when) @(negedge clk);
+  abort <= 1'b1;
+  @(negedge clk);
+  abort <= 1'b0;
+endtask
+
+// Aborts can be placed from the cycle after the start pulse
+function automatic int first_abort_offset(longint lead);
+  return (lead - SWEEP_BEFORE >= 1) ? -SWEEP_BEFORE : 1 - int'(lead);
+endfunction
+
+// -----------------------------------------------------------------------------
+// Preempt over the start of an erase pulse
+// -----------------------------------------------------------------------------
+// A preempt first seen in the cycle in which the sequencer raises erase holds
+// the pulse off, and the pulse must start whole once the port lets go. Over
+// the sweep the target pulse is first held off whole, then split. The last
+// offset with a whole pulse is that cycle, so the change must lie inside the
+// range.
+typedef enum int {
+  PULSE_HELD,
+  PULSE_SPLIT,
+  PULSE_AHEAD
+} pulse_case_e;
+
+task automatic test_sweep_preempt_erase_start();
+  queue_op_t   ops[$];
+  longint      stamp;
+  longint      lead[$];
+  int          base;
+  int          seen;
+  int          last_held;
+  trace_t      pulse;
+  pulse_case_e outcome;
+  pulse_case_e previous;
+  set_widths(6, 4, 5, 1);
+  set_max(8, 8, 4);
+  arb_keep_max = 1;
+  base = 2 * SECTOR_WORDS;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  cfg_erase_need[base+6] = 2;
+  ops.push_back(make_op(QOP_ERASE, base, ONES, 0));
+  ops.push_back(end_op());
+
+  // Erase pulse starts of a run without preempt
+  sweep_round_begin();
+  expect_command(ops);
+  launch(ops, NO_PREEMPT, stamp);
+  wait_end(stamp);
+  finish_checks();
+  foreach (got_trace[i])
+    if (got_trace[i].kind == TR_ERASE) lead.push_back(got_trace[i].start - stamp);
+  check_that(lead.size() == 2,
+             $sformatf("%0d erase pulses without preempt, expected 2", lead.size()));
+
+  foreach (lead[p]) begin
+    previous = PULSE_HELD;
+    for (int offset = -SWEEP_BEFORE; offset <= SWEEP_AFTER; offset++) begin
+      sweep_round_begin();
+      expect_command(ops);
+      launch(ops, lead[p] - 1 + offset, stamp);
+      wait_end(stamp);
+      finish_checks();
+      seen = 0;
+      foreach (got_trace[i]) begin
+        if (got_trace[i].kind == TR_ERASE) begin
+          if (seen == p) pulse = got_trace[i];
+          seen++;
+        end
+      end
+      check_that(preempt_raises == 1, "preempt not raised");
+      if (pulse.segments == 2) outcome = PULSE_SPLIT;
+      else if (functional_read_stamp < pulse.start) outcome = PULSE_HELD;
+      else outcome = PULSE_AHEAD;
+      check_that(outcome >= previous, $sformatf("pulse %0d: case %0d after case %0d at offset %0d",
+                                                 p, outcome, previous, offset));
+      if (offset == -SWEEP_BEFORE)
+        check_that(outcome == PULSE_HELD, $sformatf("pulse %0d not held off at offset %0d", p,
+                                                     offset));
+      if (outcome == PULSE_HELD) last_held = offset;
+      previous = outcome;
+    end
+    check_that(previous == PULSE_SPLIT, $sformatf("pulse %0d never split by the sweep", p));
+    $display("  erase pulse %0d: rises %0d cycles after the start pulse, whole up to offset %0d", p,
+             lead[p], last_held);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Abort over the resume of a suspended mass erase
+// -----------------------------------------------------------------------------
+// The erase waits to resume with the grant returned, for one cycle, or for
+// as long as busy stays high after the release. An abort in that wait must
+// lower erase and mass erase together and end the command ABORTED.
+task automatic test_sweep_abort_resume();
+  queue_op_t ops[$];
+  longint    stamp;
+  longint    lead;
+  int        stretches[3] = '{0, 2, 5};
+  int        last;
+  int        hits;
+  int        suspended;
+  set_widths(6, 4, 5, 3);
+  set_max(8, 8, 4);
+  arb_keep_max      = 1;
+  after_abort_watch = 1'b1;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  cfg_erase_need[70] = 2;
+  ops.push_back(make_op(QOP_ERASE, 0, ONES, 0, 1'b1));
+  ops.push_back(end_op());
+
+  foreach (stretches[s]) begin
+    cfg_release_busy = stretches[s];
+
+    // Release cycle of a run without abort
+    sweep_round_begin();
+    expect_command(ops);
+    arb_pulse_req++;
+    suspended = suspends;
+    launch(ops, NO_PREEMPT, stamp);
+    wait_end(stamp);
+    finish_checks();
+    check_that(suspends > suspended && release_stamp > stamp, "mass erase not suspended");
+    lead = release_stamp - stamp;
+
+    // An abort that meets the functional read delays it (see the abort latency test)
+    hits = resume_wait_aborts;
+    check_latency = 1'b0;
+    last = stretches[s] + SWEEP_AFTER;
+    for (int offset = first_abort_offset(lead); offset <= last; offset++) begin
+      sweep_round_begin();
+      expect_command(ops);
+      arb_pulse_req++;
+      launch(ops, NO_PREEMPT, stamp);
+      abort_at(stamp + lead + offset);
+      wait_end(stamp);
+      wait_cycles(3);
+      check_aborted(0);
+    end
+    check_latency = 1'b1;
+    hits = resume_wait_aborts - hits;
+    $display("  busy %0d cycles after the release: %0d aborts met the resume wait",
+             stretches[s], hits);
+    check_that(hits > 0, $sformatf("no abort met the resume wait, busy %0d after the release",
+                                   stretches[s]));
+  end
+  cfg_release_busy  = 0;
+  after_abort_watch = 1'b0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Abort over the end op
+// -----------------------------------------------------------------------------
+// The command waits three quarters of the watchdog limit before its read, and
+// busy stays high for half the limit after an abort. Only an abort in the
+// cycle of the end op ends the command ABORTED with the read record present.
+// No offset may time out, because each wait is shorter than the limit.
+task automatic test_sweep_abort_end();
+  queue_op_t ops[$];
+  longint    stamp;
+  longint    lead;
+  int        early;
+  int        late;
+  int        after;
+  set_widths(4, 3, 2, 1);
+  cfg_start_busy = WATCHDOG_LIMIT * 3 / 4;
+  cfg_abort_busy = WATCHDOG_LIMIT / 2;
+  ops.push_back(make_op(QOP_READ, 17, ONES, 0));
+  ops.push_back(end_op());
+
+  // Cycle of the end record of a run without abort
+  sweep_round_begin();
+  expect_command(ops);
+  launch(ops, NO_PREEMPT, stamp);
+  wait_end(stamp);
+  finish_checks();
+  lead = got_res_cycle[$] - 1 - stamp;
+
+  early = 0;
+  late  = 0;
+  after = 0;
+  for (int offset = first_abort_offset(lead); offset <= SWEEP_AFTER; offset++) begin
+    sweep_round_begin();
+    expect_command(ops);
+    launch(ops, NO_PREEMPT, stamp);
+    abort_at(stamp + lead + offset);
+    wait_end(stamp);
+    wait_cycles(WATCHDOG_LIMIT);
+    check_that(!any_timeout(0), $sformatf("timeout after an abort at offset %0d", offset));
+    if (got_res[$].end_code == END_ABORTED) begin
+      check_aborted(0);
+      if (got_res.size() == exp_res.size()) late++;
+      else early++;
+    end else begin
+      compare_results();
+      after++;
+    end
+  end
+  $display("  aborts: %0d before the end op, %0d on it, %0d after the end", early, late, after);
+  check_that(early > 0 && late > 0 && after > 0, "the sweep does not span the end op");
+  cfg_start_busy = 0;
+  cfg_abort_busy = 0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Functional read latency with an abort close to its preempt
+// -----------------------------------------------------------------------------
+// The preempt meets the third cycle of a pulse and the abort is stepped from
+// the cycle before the preempt to three cycles after it. The functional read
+// keeps its latency bound at every offset.
+longint preempt_stamp = -1;
+
+always @(posedge clk) if (rst_n && preempt && !preempt_q) preempt_stamp = cycle;
+
+task automatic test_abort_preempt_latency();
+  queue_op_t ops[$];
+  queue_op_t program_ops[$];
+  queue_op_t erase_ops[$];
+  longint    stamp;
+  longint    lead;
+  set_widths(8, 4, 5, 3);
+  set_max(8, 8, 4);
+  arb_keep_max = 1;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  program_ops.push_back(make_op(QOP_PROGRAM, 44, sparse_word(), 0));
+  program_ops.push_back(end_op());
+  erase_ops.push_back(make_op(QOP_ERASE, SECTOR_WORDS, ONES, 0));
+  erase_ops.push_back(end_op());
+
+  for (int kind = 0; kind < 2; kind++) begin
+    ops = (kind == 0) ? program_ops : erase_ops;
+
+    // Preempt cycle of a run without abort
+    sweep_round_begin();
+    expect_command(ops);
+    arb_pulse_req++;
+    launch(ops, NO_PREEMPT, stamp);
+    wait_end(stamp);
+    finish_checks();
+    check_that(preempt_stamp > stamp, "no preempt during the pulse");
+    lead = preempt_stamp - stamp;
+
+    for (int offset = -1; offset <= 3; offset++) begin
+      $display("  %s pulse, abort %0d cycles after the preempt", (kind == 0) ? "program" : "erase",
+               offset);
+      sweep_round_begin();
+      expect_command(ops);
+      arb_pulse_req++;
+      launch(ops, NO_PREEMPT, stamp);
+      abort_at(stamp + lead + offset);
+      wait_end(stamp);
+      wait_cycles(3);
+      check_aborted(0);
+      check_that(arb_reads > 0, "functional read not served");
+    end
+    $display("  %s pulse: aborts from one cycle before the preempt to three after, worst wait %0d",
+             (kind == 0) ? "program" : "erase", arb_worst);
+  end
 endtask
 
 // -----------------------------------------------------------------------------
@@ -975,24 +1307,28 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic run_test(string name);
   case (name)
-    "read_back_to_back": test_read_back_to_back();
-    "program_single":    test_program_single();
-    "program_multi":     test_program_multi();
-    "program_exhaust":   test_program_exhaust();
-    "erase_resume":      test_erase_resume();
-    "erase_exhaust":     test_erase_exhaust();
-    "over_erase":        test_over_erase();
-    "mass_erase":        test_mass_erase();
-    "sweep_edges":       test_sweep_edges();
-    "watchdog":          test_watchdog();
-    "abort":             test_abort();
-    "abort_random":      test_abort_random();
-    "abort_mass_erase":  test_abort_mass_erase();
-    "watchdog_restart":  test_watchdog_restart();
-    "halt":              test_halt();
-    "preempt_random":    test_preempt_random();
-    "preempt_last":      test_preempt_last();
-    "reset":             test_reset();
-    default:             fail($sformatf("unknown test %s", name));
+    "read_back_to_back":         test_read_back_to_back();
+    "program_single":            test_program_single();
+    "program_multi":             test_program_multi();
+    "program_exhaust":           test_program_exhaust();
+    "erase_resume":              test_erase_resume();
+    "erase_exhaust":             test_erase_exhaust();
+    "over_erase":                test_over_erase();
+    "mass_erase":                test_mass_erase();
+    "sweep_edges":               test_sweep_edges();
+    "watchdog":                  test_watchdog();
+    "abort":                     test_abort();
+    "abort_random":              test_abort_random();
+    "abort_mass_erase":          test_abort_mass_erase();
+    "watchdog_restart":          test_watchdog_restart();
+    "halt":                      test_halt();
+    "preempt_random":            test_preempt_random();
+    "preempt_last":              test_preempt_last();
+    "reset":                     test_reset();
+    "sweep_preempt_erase_start": test_sweep_preempt_erase_start();
+    "sweep_abort_resume":        test_sweep_abort_resume();
+    "sweep_abort_end":           test_sweep_abort_end();
+    "abort_preempt_latency":     test_abort_preempt_latency();
+    default:                     fail($sformatf("unknown test %s", name));
   endcase
 endtask
