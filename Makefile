@@ -48,7 +48,7 @@ include formal/formal.mk
 # Line and branch coverage
 include tools/coverage.mk
 
-.PHONY: help lint test elab mutants mutants-draw clean
+.PHONY: help lint test elab mutants mutants-proofs mutants-draw clean
 
 # -----------------------------------------------------------------------------
 # Help
@@ -59,6 +59,7 @@ help:
 	@echo "make test TESTS=re run the tests whose name matches re"
 	@echo "make elab          synthesis elaboration check of every shipped build"
 	@echo "make mutants       run the mutant table rows of the enabled units"
+	@echo "make mutants-proofs equivalence proofs of the waived mutant rows only"
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
@@ -117,6 +118,10 @@ test:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --log-dir $(BUILD_DIR)/mutants
+
+# Also run by make mutants, which accepts a waiver only with its proof passed
+mutants-proofs:
+	$(PYTHON) dv/mutants/prove_waivers.py --jobs $(JOBS) --log-dir $(BUILD_DIR)/mutants/proofs
 
 # Drawn once per unit, then committed. The script refuses to redraw a unit.
 mutants-draw:

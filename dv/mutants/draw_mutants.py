@@ -278,6 +278,25 @@ def read_table(path):
     return rows
 
 
+def apply_row(copy, row):
+    """Put the fault of a row into a copy of the repository. Returns an empty
+    string or why it cannot go in."""
+    path = os.path.join(copy, row["file"])
+    if not os.path.exists(path):
+        return f"{row['file']} is gone"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return f"line {number} no longer reads '{row['old']}'"
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return ""
+
+
 DRAW_LINE = re.compile(r"^# draw: seed \d+, \d+ rows over (.*)$")
 
 

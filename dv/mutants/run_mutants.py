@@ -13,7 +13,8 @@ from dataclasses import dataclass
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
 import run_tests  # noqa: E402
-from draw_mutants import COLUMNS, drawn_units, read_table  # noqa: E402
+from draw_mutants import COLUMNS, apply_row, drawn_units, read_table  # noqa: E402
+from prove_waivers import PROOFS, prove_waivers, read_proofs  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 ENABLED = "dv/mutants/enabled.list"
@@ -65,24 +66,6 @@ def read_names(path):
 def copy_repository(root, target):
     shutil.copytree(root, target, symlinks=True,
                     ignore=shutil.ignore_patterns(".git", "build"))
-
-
-def apply_row(copy, row):
-    """Put the fault in. Returns an empty string or why it cannot go in."""
-    path = os.path.join(copy, row["file"])
-    if not os.path.exists(path):
-        return f"{row['file']} is gone"
-    with open(path, encoding="utf-8") as handle:
-        lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return f"line {number} no longer reads '{row['old']}'"
-    original = lines[number - 1]
-    indent = original[:len(original) - len(original.lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
-    with open(path, "w", encoding="utf-8") as handle:
-        handle.writelines(lines)
-    return ""
 
 
 def run_mutant(row, test, root, sim_run, sim_build, log_dir, timeout):
@@ -155,6 +138,8 @@ def main():
     parser.add_argument("--ids", nargs="*", default=[], help="run only these rows")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one run, seconds")
+    parser.add_argument("--proof-timeout", type=int, default=900,
+                        help="wall-clock limit of one equivalence proof, seconds")
     parser.add_argument("--log-dir", default="build/mutants")
     parser.add_argument("--sim", default=os.environ.get("SIM_RUN", ""),
                         help="simulator command template (default: $SIM_RUN)")
@@ -197,6 +182,10 @@ def main():
     if unreasoned:
         print(f"waivers without a reason: {' '.join(unreasoned)}")
         return 1
+    unproved = sorted(set(waived) - set(read_proofs(os.path.join(root, PROOFS))))
+    if unproved:
+        print(f"waivers without a proof in {PROOFS}: {' '.join(unproved)}")
+        return 1
 
     tests = {test.name: test for test in run_tests.load_tests(root, run_tests.DEFAULT_LISTS)
              if not test.problem}
@@ -224,10 +213,19 @@ def main():
             args.jobs, lambda row: run_mutant(row, tests.get(row["test"]), root, args.sim,
                                               args.build, log_dir, args.timeout),
             rows)
+
+        # A waiver holds only while its equivalence proof passes
+        waived_rows = sorted(row["id"] for row in rows if row["id"] in waived)
+        print(f"proving {len(waived_rows)} waived mutants equivalent")
+        proofs, proof_problems = prove_waivers(root, waived_rows, os.path.join(log_dir, "proofs"),
+                                               args.jobs, args.proof_timeout)
     except KeyboardInterrupt:
         print("interrupted")
         return 130
     results.sort(key=lambda result: int(result.row["id"][1:]))
+    proved = {row_id for row_id in waived
+              if any(proof.row_id == row_id for proof in proofs)
+              and all(proof.status == "PASS" for proof in proofs if proof.row_id == row_id)}
 
     # Table
     print("")
@@ -235,7 +233,7 @@ def main():
     for result in results:
         row = result.row
         status = result.status
-        if status in NOT_KILLED and row["id"] in waived:
+        if status in NOT_KILLED and row["id"] in proved:
             status += "*"
         place = f"{row['file']}:{row['line']}"
         print(f"{row['id']:<5} {row['unit']:<16} {row['kind']:<9} {place:<34} {status:<11} "
@@ -246,14 +244,21 @@ def main():
     # A survivor listed as a known issue is reported but does not fail the run
     known = read_names(os.path.join(root, KNOWN_ISSUES))
     open_survivors = [result for result in survivors
-                      if result.row["id"] not in waived and result.row["id"] not in known]
+                      if result.row["id"] not in proved and result.row["id"] not in known]
     dropped = [result for result in results if result.status in (NO_BUILD, LINE_GONE)]
     missing = [result for result in results if result.status == NO_TEST]
 
     print("")
+    for proof in proofs:
+        print(f"proof {proof.row_id} {proof.parameters}: {proof.status}, {proof.partitions} "
+              f"partitions, {proof.seconds:.0f} s {proof.detail}")
+    for problem in proof_problems:
+        print(f"proof problem: {problem}")
     for result in survivors:
-        if result.row["id"] in waived:
-            note = f"waived: {waived[result.row['id']]}"
+        if result.row["id"] in proved:
+            note = f"waived, proved equivalent: {waived[result.row['id']]}"
+        elif result.row["id"] in waived:
+            note = "waived, but its equivalence proof did not pass"
         elif result.row["id"] in known:
             note = f"known issue: {known[result.row['id']]}"
         else:
@@ -263,9 +268,12 @@ def main():
         print(f"leaves the table {result.row['id']}: {result.status}, {result.detail}")
     for result in missing:
         print(f"no test {result.row['id']}: {result.detail}")
+    for result in killed:
+        if result.row["id"] in waived:
+            print(f"waived but killed {result.row['id']}: take it off {args.waivers}")
     print(f"{len(dropped)} not built or line gone, {len(survivors) - len(open_survivors)} waived survivors")
     print(f"{len(killed)} killed, {len(survivors)} survived")
-    return 1 if open_survivors or missing else 0
+    return 1 if open_survivors or missing or proof_problems else 0
 
 
 if __name__ == "__main__":

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+# =============================================================================
+# prove_waivers.py: equivalence proofs of the waived mutants
+# =============================================================================
+"""Prove each waived mutant equivalent to the design with eqy.
+
+proofs.list gives every waived row its eqy file and the parameter sets to
+prove. The gold and gate designs are the package and the row's file without
+their concurrent assertions, with the fault put into the gate. The eqy file
+holds the matching and the strategy, and the script writes the two design
+sections in front of it. A parameter set passes only when eqy ends with PASS,
+so a partition that fails, stays unknown or runs out of time fails the proof.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from dataclasses import dataclass
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "formal"))
+from draw_mutants import apply_row, read_table  # noqa: E402
+from strip_assertions import rewrite_onehot0, strip  # noqa: E402
+
+TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.list"
+PROOFS = "dv/mutants/proofs.list"
+PACKAGE = "rtl/zmb_pkg.sv"
+
+DONE_LINE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
+PROVED_LINE = re.compile(r"Successfully proved equivalence of partition")
+
+
+@dataclass
+class Proof:
+    row_id: str
+    parameters: str
+    status: str = "ERROR"
+    seconds: float = 0.0
+    partitions: int = 0
+    log: str = ""
+    detail: str = ""
+
+
+def read_names(path):
+    names = {}
+    if not os.path.exists(path):
+        return names
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            line = raw.strip()
+            if line and not line.startswith("#"):
+                words = line.split(None, 1)
+                names[words[0]] = words[1] if len(words) > 1 else ""
+    return names
+
+
+def read_proofs(path):
+    """Row id to (eqy file, parameter sets). A set is NAME=VALUE words joined
+    by commas, and '-' stands for the defaults."""
+    proofs = {}
+    if not os.path.exists(path):
+        return proofs
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            words = line.split()
+            proofs[words[0]] = (words[1], words[2:] or ["-"])
+    return proofs
+
+
+# -----------------------------------------------------------------------------
+# One parameter set
+# -----------------------------------------------------------------------------
+def prepare(root, row, work):
+    """Gold and gate sources below work. Returns an empty string or the problem."""
+    sources = [PACKAGE, row["file"]]
+    for side in ("gold", "gate"):
+        for path in sources:
+            target = os.path.join(work, side, path)
+            os.makedirs(os.path.dirname(target), exist_ok=True)
+            shutil.copy(os.path.join(root, path), target)
+    problem = apply_row(os.path.join(work, "gate"), row)
+    if problem:
+        return problem
+
+    # The proof front end takes no sequences, so the concurrent assertions go.
+    # Lines are kept, so the fault stays on its line number.
+    for side in ("gold", "gate"):
+        for path in sources:
+            target = os.path.join(work, side, path)
+            with open(target, encoding="utf-8") as handle:
+                text = handle.read()
+            with open(target, "w", encoding="utf-8") as handle:
+                handle.write(rewrite_onehot0(strip(text)))
+    return ""
+
+
+def write_config(root, row, eqy_file, parameters, work):
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    overrides = "" if parameters == "-" else " ".join(
+        f"-G {setting}" for setting in parameters.split(","))
+    text = ""
+    for side in ("gold", "gate"):
+        text += (f"[{side}]\n"
+                 f"read_slang {side}/{PACKAGE} {side}/{row['file']} --top {top} {overrides}\n"
+                 f"prep -top {top}\n\n")
+    with open(os.path.join(root, eqy_file), encoding="utf-8") as handle:
+        text += handle.read()
+    config = os.path.join(work, "proof.eqy")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    return config
+
+
+def run_eqy(config, work, log_path, jobs, timeout):
+    """Returns (exit code or None, timed out)."""
+    with open(log_path, "w", encoding="utf-8") as log:
+        process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", "run", config],
+                                   cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout), False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None, True
+
+
+def prove(root, row, eqy_file, parameters, log_dir, jobs, timeout):
+    name = f"{row['id']}_{parameters.replace('=', '_').replace(',', '_')}".rstrip("_-")
+    proof = Proof(row["id"], parameters)
+    work = os.path.join(log_dir, name)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    proof.log = os.path.join(log_dir, f"{name}.log")
+
+    if not os.path.exists(os.path.join(root, eqy_file)):
+        proof.detail = f"{eqy_file} is missing"
+        return proof
+    problem = prepare(root, row, work)
+    if problem:
+        proof.detail = problem
+        return proof
+    config = write_config(root, row, eqy_file, parameters, work)
+
+    start = time.monotonic()
+    try:
+        code, timed_out = run_eqy(config, work, proof.log, jobs, timeout)
+    except OSError as error:
+        proof.detail = f"eqy cannot start: {error}"
+        return proof
+    proof.seconds = time.monotonic() - start
+    with open(proof.log, encoding="utf-8", errors="replace") as handle:
+        text = handle.read()
+    proof.partitions = len(PROVED_LINE.findall(text))
+    done = DONE_LINE.search(text)
+    if timed_out:
+        proof.status = "TIMEOUT"
+        proof.detail = f"no answer after {timeout} s"
+    elif done and done.group(1) == "PASS" and code == 0 and proof.partitions > 0:
+        proof.status = "PASS"
+    elif done:
+        proof.status = done.group(1)
+        proof.detail = f"eqy exit code {code}, see {os.path.relpath(proof.log, root)}"
+    else:
+        proof.detail = f"eqy exit code {code} without a result, see {os.path.relpath(proof.log, root)}"
+    return proof
+
+
+# -----------------------------------------------------------------------------
+# Every waived row
+# -----------------------------------------------------------------------------
+def prove_waivers(root, row_ids, log_dir, jobs, timeout):
+    """Proofs of the given waived rows. Returns (proofs, problems)."""
+    rows = {row["id"]: row for row in read_table(os.path.join(root, TABLE))}
+    entries = read_proofs(os.path.join(root, PROOFS))
+    os.makedirs(log_dir, exist_ok=True)
+    proofs = []
+    problems = []
+    for row_id in row_ids:
+        if row_id not in rows:
+            problems.append(f"{row_id} is waived but not in {TABLE}")
+        elif row_id not in entries:
+            problems.append(f"{row_id} is waived without a proof in {PROOFS}")
+        else:
+            eqy_file, parameter_sets = entries[row_id]
+            for parameters in parameter_sets:
+                proof = prove(root, rows[row_id], eqy_file, parameters, log_dir, jobs, timeout)
+                print(f"proof {row_id} {parameters}: {proof.status}, {proof.partitions} partitions, "
+                      f"{proof.seconds:.0f} s {proof.detail}", flush=True)
+                proofs.append(proof)
+    return proofs, problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900, help="limit of one parameter set, seconds")
+    parser.add_argument("--log-dir", default="build/mutants/proofs")
+    args = parser.parse_args()
+
+    root = os.path.abspath(args.root)
+    waived = read_names(os.path.join(root, WAIVERS))
+    if not waived:
+        print("no mutant is waived, so there is nothing to prove")
+        return 0
+    proofs, problems = prove_waivers(root, sorted(waived), os.path.join(root, args.log_dir),
+                                     args.jobs, args.timeout)
+    for problem in problems:
+        print(problem)
+    failed = [proof for proof in proofs if proof.status != "PASS"]
+    print(f"{len(proofs) - len(failed)} of {len(proofs)} proofs passed")
+    return 1 if failed or problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
