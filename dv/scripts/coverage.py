@@ -18,7 +18,7 @@ import time
 from dataclasses import dataclass, field
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import PASS_LINE, FAIL_LINE, load_tests  # noqa: E402
+from run_tests import DEFAULT_KNOWN, PASS_LINE, FAIL_LINE, load_known, load_tests  # noqa: E402
 
 DEFAULT_LISTS = ["dv/**/tests.list"]
 DEFAULT_WAIVERS = "dv/coverage_waivers.list"
@@ -679,8 +679,13 @@ def main():
     elapsed = time.monotonic() - start
     save_timing(timing_path, timing, builds.values(), runs)
 
-    # Merge the data of the passing tests
-    failed = [(run.test.name, run.reason) for run in runs if not run.passed] + bad_tests
+    # Merge the data of the passing tests. A failing test on the known-issues
+    # list is reported, as in make test, and does not fail the target.
+    known = load_known(root, DEFAULT_KNOWN)
+    known_failed = [(run.test.name, run.reason) for run in runs
+                    if not run.passed and run.test.name in known]
+    failed = [(run.test.name, run.reason) for run in runs
+              if not run.passed and run.test.name not in known] + bad_tests
     inputs = sorted(run.data_path for run in runs if run.passed)
     merged = os.path.join(out_dir, "merged.dat")
     if os.path.exists(merged):
@@ -745,6 +750,8 @@ def main():
                   f"{len(failed)} failed, {len(builds)} builds, {elapsed:.0f} s")
     for name, reason in sorted(failed):
         report.append(f"failed test: {name}: {reason}")
+    for name, reason in sorted(known_failed):
+        report.append(f"known failure: {name}: {reason}")
     for waiver in waivers:
         if waiver.used:
             report.append(f"waived: {waiver.path.partition(':')[0]}:{waiver.span} {waiver.kind}: {waiver.reason}")
