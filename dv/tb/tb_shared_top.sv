@@ -2,9 +2,12 @@
 // tb_shared_top.sv: shared variant top-level testbench and tests
 // =============================================================================
 
-module tb_shared_top;
+module tb_shared_top #(
+    parameter int T_ACC = 2
+);
 
   import zmb_pkg::*;
+  import zmb_stim_pkg::*;
   import zmb_tb_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -14,9 +17,9 @@ module tb_shared_top;
   localparam int SECTOR_BITS = 2;
   localparam int ROW_BITS = 3;
   localparam int COL_BITS = 2;
-  localparam int T_ACC = 2;
   localparam int T_HV = 2;
   localparam int WATCHDOG_LIMIT = 128;
+  localparam int L_IDLE_NOMINAL = T_ACC + 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset, cycle count
@@ -348,15 +351,14 @@ module tb_shared_top;
       end
     join
     while (x.done_cycle == 0) @(negedge clk);
-    if (x.resp != expect_error)
-      env.error($sformatf(
-                "reset cycles %0d..%0d, address phase %0d: %s, expected %s",
-                base,
-                base + length - 1,
-                x.addr_cycle,
-                x.resp ? "ERROR" : "OKAY",
-                expect_error ? "ERROR" : "OKAY"
-                ));
+    env.check(x.resp == expect_error, $sformatf(
+              "reset cycles %0d..%0d, address phase %0d: %s, expected %s",
+              base,
+              base + length - 1,
+              x.addr_cycle,
+              x.resp ? "ERROR" : "OKAY",
+              expect_error ? "ERROR" : "OKAY"
+              ));
     env.ahb.pause = 0;
   endtask
 
@@ -373,7 +375,7 @@ module tb_shared_top;
              (latency <= 8 && latency >= 0) ? "PASS" : "FAIL");
     $display("  measured from the cycle the failing word is valid at the macro pins to the");
     $display("  cycle STATUS error is high (o_irq cycle minus its flop)");
-    if (latency > 8 || latency < 0) env.error("compare to error over 8 cycles");
+    env.check(latency <= 8 && latency >= 0, "compare to error over 8 cycles");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -387,16 +389,16 @@ module tb_shared_top;
     apply_config();
     env.check_config();
     env.read_reg(APB_INFO, data);
-    if (data != 32'h0102_3202) env.error($sformatf("INFO reads %08h", data));
+    env.check(data == 32'h0102_3202, $sformatf("INFO reads %08h", data));
     march_on_range(3, 0, 8'h10);
-    if (env.model.fails.size() != 0) env.error("fault-free March logged a fail");
+    env.check(env.model.fails.size() == 0, "fault-free March logged a fail");
   endtask
 
   task automatic refuse(element_t e, end_code_e code);
     bit [31:0] status;
     env.run_element(e, status);
-    if (env.model.refusal != code)
-      env.error($sformatf("model refusal %0d, test expects %0d", env.model.refusal, code));
+    env.check(env.model.refusal == code, $sformatf(
+              "model refusal %0d, test expects %0d", env.model.refusal, code));
     env.check_end(status, code);
   endtask
 
@@ -534,9 +536,9 @@ module tb_shared_top;
                        8'h42 + mode);
       env.run_element(e, status);
       env.check_end(status);
-      if (env.model.fails.size() != 1 || env.model.fails[0].addr != last_addr ||
-          env.model.fails[0].source != env.model.first_error_op)
-        env.error("down element: one fail at the last address expected");
+      env.check(
+          env.model.fails.size() == 1 && env.model.fails[0].addr == last_addr && env.model.fails[0].source == env.model.first_error_op,
+          "down element: one fail at the last address expected");
       measure_compare_to_error();
     end
 
@@ -547,7 +549,7 @@ module tb_shared_top;
     e = make_element(1, 2, OP_READ0, OP_READ0, 0, 0, 1, 0, COUNT_GRAY, 0, 0, 8'h48);
     env.run_element(e, status);
     env.check_end(status);
-    if (env.halts != 2) env.error($sformatf("%0d halts, expected 2", env.halts));
+    env.check(env.halts == 2, $sformatf("%0d halts, expected 2", env.halts));
   endtask
 
   task automatic test_full_log();
@@ -569,7 +571,7 @@ module tb_shared_top;
     env.run_element(e, status);
     env.check_end(status);
     measure_compare_to_error();
-    if (env.model.fails.size() != 64) env.error("stuck bit line: 64 fails expected");
+    env.check(env.model.fails.size() == 64, "stuck bit line: 64 fails expected");
     $display("  ERR reads during the run: %0d", env.err_reads.size());
 
     // Again with pops during the run
@@ -581,38 +583,30 @@ module tb_shared_top;
   endtask
 
   task automatic test_background72();
+    zmb_element_item item = new();
     env.cfg.start_addr = word_address(2, 0, 0);
     env.cfg.size       = 1;
     env.cfg.spare[0]   = 64'h4;
     apply_config();
-    for (int background = 0; background < 8; background++) begin
-      for (int invert = 0; invert < 2; invert++) begin
-        count_mode_e mode = count_mode_e'($urandom_range(2, 0));
-        bit column_fast = $urandom_range(1, 0);
-        bit down = $urandom_range(1, 0);
+    item.only(ELEMENT_WRITE);
+    item.elem_id = 8'h61;
+    for (int pattern = 0; pattern < 8; pattern++) begin
+      for (int inverse = 0; inverse < 2; inverse++) begin
         run_and_check(make_element(0, 1, OP_ERASE, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, 8'h60));
-        run_and_check(make_element(
-                      down,
-                      3,
-                      OP_READ1,
-                      OP_PROGRAM,
-                      OP_READ0,
-                      0,
-                      background,
-                      invert,
-                      mode,
-                      column_fast,
-                      0,
-                      8'h61
-                      ));
+        if (!item.randomize() with {
+              op_count_m1 == 2;
+              background == pattern;
+              invert == inverse;
+            })
+          env.error("element: randomize() failed");
+        run_and_check(item.element);
         for (int w = 0; w < 32; w++) begin
           logic [71:0] stored = flash(0).peek(word_address(2, 0, 0) + 17'(w));
-          if (stored !== background_word(background, invert))
-            env.error(
-                $sformatf(
-                "background %0d invert %0d: word %0d holds %018h", background, invert, w, stored));
+          env.check(stored === background_word(pattern, inverse), $sformatf(
+                    "background %0d invert %0d: word %0d holds %018h", pattern, inverse, w, stored
+                    ));
         end
-        if (env.model.fails.size() != 0) env.error("background element logged a fail");
+        env.check(env.model.fails.size() == 0, "background element logged a fail");
       end
     end
   endtask
@@ -638,7 +632,7 @@ module tb_shared_top;
     e = make_element(0, 4, OP_READ0, OP_READ0, OP_READ0, OP_READ0, 1, 0, COUNT_GRAY, 0, 0, 8'h72);
     env.run_element(e, status);
     env.check_end(status);
-    if (env.model.fails.size() != 0) env.error("read-only element: false fail");
+    env.check(env.model.fails.size() == 0, "read-only element: false fail");
 
     interval_max = 0;
     interval_min = 1 << 30;
@@ -657,8 +651,7 @@ module tb_shared_top;
     $display("TARGET read_issue_rate reads=%0d interval_min=%0d interval_max=%0d limit=%0d %s",
              reads, interval_min, interval_max, T_ACC,
              (interval_max == T_ACC && reads == 256) ? "PASS" : "FAIL");
-    if (interval_max != T_ACC || reads != 256)
-      env.error("read-only element below one read per T_ACC");
+    env.check(interval_max == T_ACC && reads == 256, "read-only element below one read per T_ACC");
 
     // Words alternating between D and its inverse fail exactly on the inverse words
     for (int w = 0; w < 64; w++)
@@ -666,9 +659,9 @@ module tb_shared_top;
     e = make_element(0, 1, OP_READ0, 0, 0, 0, 1, 0, COUNT_BINARY, 0, 0, 8'h73);
     env.run_element(e, status);
     env.check_end(status);
-    if (env.model.fails.size() != 32) env.error("alternating words: 32 fails expected");
+    env.check(env.model.fails.size() == 32, "alternating words: 32 fails expected");
     foreach (env.model.fails[i])
-      if (env.model.fails[i].addr[0] != 1'b1) env.error("fail on a word holding D");
+      env.check(env.model.fails[i].addr[0] == 1'b1, "fail on a word holding D");
   endtask
 
   task automatic test_over_erase();
@@ -686,11 +679,10 @@ module tb_shared_top;
     fault.floor       = 0;
     flash(0).add_fault(fault);
     run_and_check(make_element(0, 1, OP_ERASE, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, 8'h80));
-    if (env.model.fails.size() != 1 ||
-        env.model.fails[0].fail_type != FAIL_OVER_ERASE_REPAIRED ||
-        env.model.fails[0].addr != victim)
-      env.error("one OVER_ERASE_REPAIRED record expected");
-    if (env.halts != 0) env.error("repaired over-erase halted the element");
+    env.check(
+        env.model.fails.size() == 1 && env.model.fails[0].fail_type == FAIL_OVER_ERASE_REPAIRED && env.model.fails[0].addr == victim,
+        "one OVER_ERASE_REPAIRED record expected");
+    env.check(env.halts == 0, "repaired over-erase halted the element");
     if (env.model.soft_first_used) $display("  NOTE: soft-program data taken from the first read");
 
     // A deep over-erase exhausts the soft-program pulses, then error and halt
@@ -703,9 +695,9 @@ module tb_shared_top;
     env.cfg.soft_max = 2;
     apply_config();
     run_and_check(make_element(0, 1, OP_ERASE, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, 8'h81));
-    if (env.model.fails.size() != 2 || env.model.fails[1].fail_type != FAIL_OVER_ERASE)
-      env.error("REPAIRED then OVER_ERASE expected");
-    if (env.halts != 1) env.error("over-erase fail must halt once");
+    env.check(env.model.fails.size() == 2 && env.model.fails[1].fail_type == FAIL_OVER_ERASE,
+              "REPAIRED then OVER_ERASE expected");
+    env.check(env.halts == 1, "over-erase fail must halt once");
 
     // Two cells at different depths: the second soft pulse carries only the cell still low
     flash(0).clear_faults();
@@ -723,8 +715,9 @@ module tb_shared_top;
     env.cfg.soft_max = 4;
     apply_config();
     run_and_check(make_element(0, 1, OP_ERASE, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, 8'h82));
-    if (env.model.fails.size() != 1 || env.model.fails[0].fail_type != FAIL_OVER_ERASE_REPAIRED)
-      env.error("one repaired record expected for the two-cell word");
+    env.check(
+        env.model.fails.size() == 1 && env.model.fails[0].fail_type == FAIL_OVER_ERASE_REPAIRED,
+        "one repaired record expected for the two-cell word");
     $display("  soft-program data: latest read %0d, first read %0d", env.model.soft_latest_used,
              env.model.soft_first_used);
     flash(0).clear_faults();
@@ -750,11 +743,11 @@ module tb_shared_top;
     flash(0).add_fault(fault);
     run_and_check(make_element(
                   0, 3, OP_READ1, OP_PROGRAM, OP_READ0, 0, 2, 0, COUNT_BINARY, 0, 0, 8'h91));
-    if (env.model.fails.size() != 1 || env.model.fails[0].fail_type != FAIL_READ ||
-        env.model.fails[0].addr != aggressor || env.model.fails[0].op_index != 2)
-      env.error("one READ fail by the read after the disturbing program expected");
-    if (env.model.hist_delta[1] != 32 || env.model.hist_delta[0] != 0)
-      env.error("every program must pass on one pulse");
+    env.check(
+        env.model.fails.size() == 1 && env.model.fails[0].fail_type == FAIL_READ && env.model.fails[0].addr == aggressor && env.model.fails[0].op_index == 2,
+        "one READ fail by the read after the disturbing program expected");
+    env.check(env.model.hist_delta[1] == 32 && env.model.hist_delta[0] == 0,
+              "every program must pass on one pulse");
   endtask
 
   task automatic test_halt();
@@ -777,10 +770,10 @@ module tb_shared_top;
     e = make_element(0, 1, OP_READ0, 0, 0, 0, 4, 1, COUNT_BINARY, 1, 0, 8'hA2);
     env.start_element(e);
     env.wait_halt_or_finish(status);
-    if (!status[STATUS_HALTED]) env.error("no halt on the first fail");
-    else begin
+    env.check(status[STATUS_HALTED], "no halt on the first fail");
+    if (status[STATUS_HALTED]) begin
       env.read_reg(int'(REG_ELEMENT), data);
-      if (data != e) env.error("ELEMENT changed while halted");
+      env.check(data == e, "ELEMENT changed while halted");
       env.write_reg(APB_ELEMENT_STAGE, 32'h0000_0003);
       env.write_reg(APB_COMMAND, 1, 1);
       env.refused_flag = 1;
@@ -789,18 +782,18 @@ module tb_shared_top;
       env.write_reg(APB_SPARE_BASE + 2, 32'hF, 0);
       env.write_reg(APB_SPARE_BASE + 2, 32'h0, 0);
       env.read_reg(int'(REG_ELEMENT), data);
-      if (data != e) env.error("ELEMENT changed by a refused load");
+      env.check(data == e, "ELEMENT changed by a refused load");
       env.read_reg(int'(REG_STATUS), data);
-      if (!data[STATUS_REFUSED] || !data[STATUS_HALTED] || !data[STATUS_BUSY])
-        env.error($sformatf("STATUS %08h while halted after refused writes", data));
+      env.check(data[STATUS_REFUSED] && data[STATUS_HALTED] && data[STATUS_BUSY], $sformatf(
+                "STATUS %08h while halted after refused writes", data));
 
       // Functional reads while halted, spare sectors refused and others served
       env.ahb.single(0, word_address(1, 1, 1), 0, x);
-      if (!x.resp) env.error("spare sector read while halted got OKAY");
+      env.check(x.resp, "spare sector read while halted got OKAY");
       env.ahb.single(0, word_address(0, 1, 1), 0, x);
-      if (x.resp) env.error("non-spare sector read while halted got ERROR");
+      env.check(!x.resp, "non-spare sector read while halted got ERROR");
       env.ahb.single(1, word_address(2, 0, 3), 0, x);
-      if (x.resp) env.error("read of the idle macro got ERROR");
+      env.check(!x.resp, "read of the idle macro got ERROR");
       env.handle_halt();
       forever begin
         env.wait_halt_or_finish(status);
@@ -808,7 +801,7 @@ module tb_shared_top;
         env.handle_halt();
       end
       env.check_end(status);
-      if (env.halts != 2) env.error($sformatf("%0d halts, expected 2", env.halts));
+      env.check(env.halts == 2, $sformatf("%0d halts, expected 2", env.halts));
     end
 
     // Halted interrupt, then abort while halted
@@ -816,14 +809,14 @@ module tb_shared_top;
     e = make_element(1, 1, OP_READ0, 0, 0, 0, 4, 1, COUNT_LFSR, 0, 0, 8'hA3);
     env.start_element(e);
     env.wait_halt_or_finish(status);
-    if (!status[STATUS_HALTED]) env.error("no halt before the abort");
+    env.check(status[STATUS_HALTED], "no halt before the abort");
     repeat (2) @(negedge clk);
-    if (apb_bus.irq !== 1'b1) env.error("o_irq low while halted with the halted interrupt enabled");
+    env.check(apb_bus.irq === 1'b1, "o_irq low while halted with the halted interrupt enabled");
     env.checkpoint(0);
     env.control(CONTROL_ABORT);
     env.wait_halt_or_finish(status);
     env.check_end(status, END_ABORTED, 1);
-    if (apb_bus.irq !== 1'b0) env.error("o_irq high after the abort ended the halt");
+    env.check(apb_bus.irq === 1'b0, "o_irq high after the abort ended the halt");
     env.write_reg(APB_IRQ_ENABLE, 32'h0);
 
     // Continue and abort ignored while unlocked, refused flag cleared
@@ -831,12 +824,11 @@ module tb_shared_top;
     env.control(CONTROL_CONTINUE);
     env.control(CONTROL_ABORT);
     env.read_reg(int'(REG_STATUS), data);
-    if (data != status)
-      env.error($sformatf("STATUS %08h became %08h while unlocked", status, data));
+    env.check(data == status, $sformatf("STATUS %08h became %08h while unlocked", status, data));
     env.control(CONTROL_CLEAR_REFUSED);
     env.refused_flag = 0;
     env.read_reg(int'(REG_STATUS), data);
-    if (data[STATUS_REFUSED]) env.error("refused flag not cleared");
+    env.check(!data[STATUS_REFUSED], "refused flag not cleared");
   endtask
 
   task automatic test_abort();
@@ -858,7 +850,7 @@ module tb_shared_top;
     $display("  abort written in cycle %0d", env.apb.last_cycle);
     env.wait_halt_or_finish(status);
     env.check_end(status, END_ABORTED, 1);
-    if (env.model.complete()) env.error("abort came after the end; lengthen the element");
+    env.check(!env.model.complete(), "abort came after the end; lengthen the element");
 
     // Content is unknown now, so a program is refused
     run_and_check(make_element(0, 1, OP_PROGRAM, 0, 0, 0, 3, 0, COUNT_BINARY, 0, 0, 8'hB2));
@@ -940,77 +932,89 @@ module tb_shared_top;
     env.report_latency();
   endtask
 
+  // Content that the next element meets, as the engine model will see it
+  function automatic void content_for_next(zmb_element_item item);
+    bit same_range = env.model.stored_range_valid && env.model.stored_macro == env.cfg.macro &&
+        env.model.stored_start == env.cfg.start_addr && env.model.stored_size == env.cfg.size;
+    content_e state = same_range ? env.model.stored_state : CONTENT_UNKNOWN;
+    item.content_unknown = state == CONTENT_UNKNOWN;
+    item.stored_codes.delete();
+    if (state == CONTENT_DATA)
+      for (int code = 0; code < 16; code++)
+      if (background_word(code / 2, code % 2) == env.model.stored_word)
+        item.stored_codes.push_back(code);
+  endfunction
+
   task automatic test_random_elements();
     int elements = 40;
     int codes[16];
+    int kinds[8];
+    int faults;
+    zmb_range_item range = new(geometry);
+    zmb_settings_item settings = new(geometry);
+    zmb_fault_item fault = new(geometry);
+    zmb_element_item item = new();
     void'($value$plusargs("ELEMENTS=%d", elements));
-    env.cfg.spare[0] = 64'hF;
-    env.cfg.spare[1] = 64'hE;
-    env.ahb.macros   = '{0, 1};
-    env.ahb.bad_pct  = 3;
-    env.ahb.enable   = 1;
+    env.cfg.spare[0]         = 64'hF;
+    env.cfg.spare[1]         = 64'hE;
+    env.ahb.macros           = '{0, 1};
+    env.ahb.bad_pct          = 3;
+    env.ahb.locked_spare_pct = 4;
+    env.ahb.enable           = 1;
+
+    // A fault on one element in twelve, of every class
+    fault.skip_weight        = 11;
+    fault.stuck_weight       = 4;
+    fault.over_erase_weight  = 2;
+    fault.read_weight        = 1;
+    fault.gate_prog_weight   = 1;
+    fault.gate_erase_weight  = 1;
+    fault.drain_prog_weight  = 1;
+    fault.drain_erase_weight = 1;
+
     for (int n = 0; n < elements; n++) begin
-      element_t e;
-      int first = $urandom_range(3, 0);
-      int pick = $urandom_range(11, 0);
-
-      // A new range now and then, most elements stay on the last one
-      if (n == 0 || $urandom_range(3, 0) == 0) begin
-        env.cfg.macro = $urandom_range(9, 0) == 0 ? 2'($urandom_range(3, 0)) :
-            2'($urandom_range(1, 0));
-        env.cfg.start_addr = $urandom_range(15, 0) == 0 ? 17'($urandom()) :
-            word_address(first, 0, 0);
-        env.cfg.size = $urandom_range(15, 0) == 0 ? 7'($urandom_range(6, 0)) :
-            7'($urandom_range(4 - first, 1));
-      end
-      env.cfg.halt_mode = $urandom_range(3, 0) == 0;
-      env.cfg.prog_max  = 4'($urandom_range(3, 0));
-      env.cfg.erase_max = 4'($urandom_range(3, 0));
-      env.cfg.soft_max  = 4'($urandom_range(3, 0));
-      if ($urandom_range(15, 0) == 0) env.cfg.spare[env.cfg.macro] = 64'($urandom_range(15, 0));
-      else if ($urandom_range(7, 0) == 0) env.cfg.spare[env.cfg.macro] = 64'hF;
+      int victim_macro;
+      if (!range.randomize()) env.error("range: randomize() failed");
+      if (!settings.randomize()) env.error("settings: randomize() failed");
+      env.cfg.macro                = range.macro;
+      env.cfg.start_addr           = range.start_addr;
+      env.cfg.size                 = range.size;
+      env.cfg.halt_mode            = settings.halt_mode;
+      env.cfg.prog_width           = 16'(settings.prog_width);
+      env.cfg.soft_width           = 16'(settings.soft_width);
+      env.cfg.erase_width          = 16'(settings.erase_width);
+      env.cfg.erase_prescale       = 16'(settings.erase_prescale);
+      env.cfg.prog_max             = settings.prog_max;
+      env.cfg.erase_max            = settings.erase_max;
+      env.cfg.soft_max             = settings.soft_max;
+      env.cfg.spare[env.cfg.macro] = settings.spare_map(env.cfg.spare[env.cfg.macro]);
       apply_config();
-      if ($urandom_range(11, 0) == 0) begin
-        int victim_macro = int'(env.cfg.macro) % N_MACROS;
-        int victim_bit = $urandom_range(71, 0);
-        stuck_cell(victim_macro, 17'($urandom_range(127, 0)), victim_bit, $urandom_range(1, 0));
+      $display("  element %0d: %s, %s", n, range.sprint(), settings.sprint());
+
+      if (!fault.randomize()) env.error("fault: randomize() failed");
+      victim_macro = int'(env.cfg.macro) % N_MACROS;
+      if (fault.inject) begin
+        flash(victim_macro).add_fault(fault.fault);
+        faults++;
+        $display("  fault on macro %0d: %s", victim_macro, fault.fault.to_string());
       end
 
-      // Random fields, then legal op codes and backgrounds most of the time
-      e            = element_t'($urandom());
-      e.elem_id    = 8'(n);
-      e.count_mode = count_mode_e'($urandom_range(2, 0));
-      e.mass_erase = $urandom_range(3, 0) == 0;
-      e.background = 4'($urandom_range(7, 0));
-      if ($urandom_range(15, 0) == 0) e.background = 4'($urandom_range(15, 8));
-      for (int i = 0; i < 4; i++) e.op[i] = 3'($urandom_range(3, 0));
-
-      // Most elements are legal March steps
-      if (pick < 3 || env.model.stored_state == CONTENT_UNKNOWN && pick < 8) begin
-        e.op_count_m1 = 0;
-        e.op[0]       = OP_ERASE;
-      end else if (pick < 6) begin
-        e.op[0]       = OP_READ1;
-        e.op[1]       = OP_PROGRAM;
-        e.op[2]       = OP_READ0;
-        e.op_count_m1 = 2'($urandom_range(2, 1));
-      end else if (pick < 9) begin
-        e.op[0]       = OP_READ0;
-        e.op[1]       = OP_READ0;
-        e.op_count_m1 = 2'($urandom_range(1, 0));
-        if (env.model.stored_state == CONTENT_DATA)
-          for (int k = 0; k < 16; k++)
-          if (background_word(k / 2, k % 2) == env.model.stored_word) begin
-            e.background = 4'(k / 2);
-            e.invert     = k % 2;
-          end
-      end else if ($urandom_range(3, 0) == 0) e.op[1] = 3'($urandom_range(7, 4));
-      run_and_check(e);
+      content_for_next(item);
+      item.elem_id = 8'(n);
+      if (!item.randomize()) env.error("element: randomize() failed");
+      kinds[item.kind]++;
+      run_and_check(item.element);
       codes[env.model.refusal]++;
     end
     env.ahb.enable = 0;
     $display("  elements run: %0d accepted, refused by code 1..7: %0d %0d %0d %0d %0d %0d %0d",
              codes[0], codes[1], codes[2], codes[3], codes[4], codes[5], codes[6], codes[7]);
+    $display("  element kinds drawn: erase %0d, mass erase %0d, write %0d, read %0d, free %0d,",
+             kinds[ELEMENT_ERASE], kinds[ELEMENT_MASS_ERASE], kinds[ELEMENT_WRITE],
+             kinds[ELEMENT_READ], kinds[ELEMENT_FREE]);
+    $display("  reserved op %0d, erase mixed %0d, background range %0d; faults %0d",
+             kinds[ELEMENT_RESERVED_OP], kinds[ELEMENT_ERASE_MIXED],
+             kinds[ELEMENT_BACKGROUND_RANGE], faults);
     $display("  histogram: %0d %0d %0d %0d", env.hist[0], env.hist[1], env.hist[2], env.hist[3]);
     env.report_latency();
   endtask
@@ -1040,12 +1044,11 @@ module tb_shared_top;
       begin
         @(negedge clk);
         env.apb.write(int'(REG_SIZE), 2, slverr);
-        if (!slverr) env.error("APB write during reset completed without PSLVERR");
+        env.check(slverr, "APB write during reset completed without PSLVERR");
       end
     join
     env.read_reg(APB_INFO, data);
-    if (data != 32'h0102_3202)
-      env.error($sformatf("INFO %08h in the first cycle after reset", data));
+    env.check(data == 32'h0102_3202, $sformatf("INFO %08h in the first cycle after reset", data));
     env.apb.max_gap = 3;
     env.sb.lock_to[env.lock_window] = reset_start + 6;
     env.sb.lock_seen[env.lock_window] = reset_start;
@@ -1055,7 +1058,7 @@ module tb_shared_top;
     env.ahb.quiesce();
     env.sb.classify(0);
     env.skip_ops();
-    if (flash_prog !== '0 || flash_erase !== '0) env.error("pulse still applied after reset");
+    env.check(flash_prog === '0 && flash_erase === '0, "pulse still applied after reset");
     env.ahb.pause = 0;
 
     // Transfers at the reset edges
@@ -1068,11 +1071,11 @@ module tb_shared_top;
 
     // Registers are back at reset values
     env.read_reg(int'(REG_STATUS), data);
-    if (data[15:0] != 0) env.error($sformatf("STATUS %08h after reset", data));
+    env.check(data[15:0] == 0, $sformatf("STATUS %08h after reset", data));
     env.read_reg(int'(REG_PROG_WIDTH), data);
-    if (data != 512) env.error($sformatf("PROG_WIDTH %0d after reset", data));
+    env.check(data == 512, $sformatf("PROG_WIDTH %0d after reset", data));
     env.read_reg(int'(REG_SIZE), data);
-    if (data != 1) env.error($sformatf("SIZE %0d after reset", data));
+    env.check(data == 1, $sformatf("SIZE %0d after reset", data));
     env.refused_flag = 0;
     foreach (env.hist[i]) env.hist[i] = 0;
 
@@ -1097,10 +1100,10 @@ module tb_shared_top;
     repeat ($urandom_range(60, 10)) @(negedge clk);
     busy_force[0] = 1;
     env.ahb.single(1, 0, 0, x);
-    if (x.resp) env.error("read of the other macro failed during the stuck busy");
+    env.check(!x.resp, "read of the other macro failed during the stuck busy");
     env.ahb.single(0, word_address(3, 1, 1), 0, x);
     x.expect_error = 1;
-    if (!x.resp) env.error("read waiting on a stuck busy got OKAY");
+    env.check(x.resp, "read waiting on a stuck busy got OKAY");
     env.wait_halt_or_finish(status);
     busy_force[0] = 0;
     env.checkpoint(0);
@@ -1144,19 +1147,19 @@ module tb_shared_top;
       env.check_end(status);
       $display("  read address phase %0d, pulse %0d..: %s, latency %0d", x.addr_cycle, pulse.start,
                pulse.sprint(), x.latency);
-      if (x.addr_cycle != target) env.error("read not placed on the target cycle");
-      if (offset >= 0 && pulse.suspends != 0)
-        env.error("a read in or after the last pulse cycle suspended the erase");
-      if (x.resp || x.latency > 3 + 4)
-        env.error($sformatf("read near the pulse end: %s", x.sprint()));
+      env.check(x.addr_cycle == target, "read not placed on the target cycle");
+      env.check(offset < 0 || pulse.suspends == 0,
+                "a read in or after the last pulse cycle suspended the erase");
+      env.check(!x.resp && x.latency <= L_IDLE_NOMINAL + 4, $sformatf(
+                "read near the pulse end: %s", x.sprint()));
     end
   endtask
 
   task automatic expect_reg(int index, bit [31:0] value, string what);
     bit [31:0] data;
     env.read_reg(index, data);
-    if (data != value)
-      env.error($sformatf("%s: register %02h reads %08h, expected %08h", what, index, data, value));
+    env.check(data == value, $sformatf(
+              "%s: register %02h reads %08h, expected %08h", what, index, data, value));
   endtask
 
   task automatic test_registers();
@@ -1231,17 +1234,16 @@ module tb_shared_top;
 
     // Upper address bits make the access unmapped
     env.apb.access(1, 'h80 + int'(REG_SIZE), 32'h5, 4'hF, data, slverr);
-    if (!slverr) env.error("write with PADDR[11:9] set not refused");
+    env.check(slverr, "write with PADDR[11:9] set not refused");
     expect_reg(int'(REG_SIZE), 32'h7F, "PADDR[11:9] write");
     env.apb.access(0, 'h80 + int'(REG_SIZE), 0, 4'hF, data, slverr);
-    if (data != 0 || slverr)
-      env.error($sformatf("read with PADDR[11:9] set: %08h %0d", data, slverr));
+    env.check(data == 0 && !slverr, $sformatf("read with PADDR[11:9] set: %08h %0d", data, slverr));
 
     // Partial strobes are refused with no effect
     env.apb.access(1, int'(REG_SIZE), 32'h3, 4'h1, data, slverr);
-    if (!slverr) env.error("write with PSTRB 1 not refused");
+    env.check(slverr, "write with PSTRB 1 not refused");
     env.apb.access(1, APB_SPARE_BASE, 32'h3, 4'h7, data, slverr);
-    if (!slverr) env.error("spare write with PSTRB 7 not refused");
+    env.check(slverr, "spare write with PSTRB 7 not refused");
     expect_reg(int'(REG_SIZE), 32'h7F, "PSTRB");
     expect_reg(APB_SPARE_BASE, 0, "PSTRB");
     expect_reg(int'(REG_STATUS), 0, "no refused flag");
@@ -1250,19 +1252,19 @@ module tb_shared_top;
     env.cfg.size = 0;
     apply_config();
     env.write_reg(APB_IRQ_ENABLE, 32'h1);
-    if (apb_bus.irq !== 1'b0) env.error("o_irq high before any finish");
+    env.check(apb_bus.irq === 1'b0, "o_irq high before any finish");
     run_and_check(make_element(0, 1, OP_READ0, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, 8'h11),
                   END_BAD_RANGE);
-    if (apb_bus.irq !== 1'b1) env.error("o_irq low with finish enabled and set");
+    env.check(apb_bus.irq === 1'b1, "o_irq low with finish enabled and set");
     env.write_reg(APB_IRQ_ENABLE, 32'h4);
     repeat (2) @(negedge clk);
-    if (apb_bus.irq !== 1'b0) env.error("o_irq high with only halted enabled");
+    env.check(apb_bus.irq === 1'b0, "o_irq high with only halted enabled");
     env.write_reg(APB_IRQ_ENABLE, 32'h2);
     repeat (2) @(negedge clk);
-    if (apb_bus.irq !== 1'b1) env.error("o_irq low with error enabled and set");
+    env.check(apb_bus.irq === 1'b1, "o_irq low with error enabled and set");
     env.write_reg(APB_IRQ_ENABLE, 32'h0);
     repeat (2) @(negedge clk);
-    if (apb_bus.irq !== 1'b0) env.error("o_irq high with nothing enabled");
+    env.check(apb_bus.irq === 1'b0, "o_irq high with nothing enabled");
 
     // Widths and maximum counts of 0 act as 1, then histogram clear
     env.cfg.size           = 1;
@@ -1308,8 +1310,8 @@ module tb_shared_top;
         flash(0).set_vt(word_address(1, 0, 0) + 17'(w), b, 45);
     first = monitor0.ops.size();
     run_and_check(make_element(1, 1, OP_PROGRAM, 0, 0, 0, 0, 0, COUNT_GRAY, 0, 0, 8'h21));
-    if (count_ops(PIN_PROGRAM, first) != 128) env.error("two program pulses per word expected");
-    if (env.model.hist_delta[2] != 64) env.error("every program needs two pulses");
+    env.check(count_ops(PIN_PROGRAM, first) == 128, "two program pulses per word expected");
+    env.check(env.model.hist_delta[2] == 64, "every program needs two pulses");
 
     // Half an erase step per pulse and one pulse allowed give one fail per sector
     env.cfg.erase_max = 1;
@@ -1317,8 +1319,8 @@ module tb_shared_top;
     for (int m = 0; m < N_MACROS; m++)
       flash(m).set_widths(env.cfg.prog_cycles(), env.cfg.soft_cycles(), 2 * env.cfg.erase_cycles());
     run_and_check(make_element(1, 1, OP_ERASE, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, 8'h22));
-    if (env.model.fails.size() != 2 || env.model.fails[0].fail_type != FAIL_ERASE)
-      env.error("one erase fail per sector expected");
+    env.check(env.model.fails.size() == 2 && env.model.fails[0].fail_type == FAIL_ERASE,
+              "one erase fail per sector expected");
 
     // With three pulses allowed the sweep fails, pulses again and resumes at the word
     env.cfg.erase_max = 3;
@@ -1328,8 +1330,8 @@ module tb_shared_top;
       flash(m).set_widths(env.cfg.prog_cycles(), env.cfg.soft_cycles(), 2 * env.cfg.erase_cycles());
     first = monitor0.ops.size();
     run_and_check(make_element(0, 1, OP_ERASE, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, 8'h24));
-    if (env.model.fails.size() != 0) env.error("erase with retries logged a fail");
-    if (count_ops(PIN_ERASE, first) != 4) env.error("two erase pulses per sector expected");
+    env.check(env.model.fails.size() == 0, "erase with retries logged a fail");
+    env.check(count_ops(PIN_ERASE, first) == 4, "two erase pulses per sector expected");
 
     // Program exhausted at one pulse
     env.cfg.prog_max = 1;
@@ -1337,8 +1339,8 @@ module tb_shared_top;
     for (int m = 0; m < N_MACROS; m++)
       flash(m).set_widths(2 * env.cfg.prog_cycles(), env.cfg.soft_cycles(), env.cfg.erase_cycles());
     run_and_check(make_element(0, 1, OP_PROGRAM, 0, 0, 0, 5, 1, COUNT_BINARY, 1, 0, 8'h25));
-    if (env.model.fails.size() != 64 || env.model.hist_delta[0] != 64)
-      env.error("64 program fails expected");
+    env.check(env.model.fails.size() == 64 && env.model.hist_delta[0] == 64,
+              "64 program fails expected");
     set_fast_widths();
   endtask
 
@@ -1392,13 +1394,16 @@ module tb_shared_top;
     env.ahb.idle_max = 3;
     halt_pass(busy);
     env.ahb.enable = 0;
-    if (quiet.size() != busy.size())
-      env.error($sformatf("%0d operations without traffic, %0d with", quiet.size(), busy.size()));
-    foreach (quiet[i])
-      if (i >= busy.size() || quiet[i] != busy[i]) begin
-        env.error($sformatf("entry %0d differs: '%s' and '%s'", i, quiet[i], busy[i]));
-        break;
-      end
+    env.check(quiet.size() == busy.size(), $sformatf(
+              "%0d operations without traffic, %0d with", quiet.size(), busy.size()));
+    foreach (quiet[i]) begin
+      bit same = i < busy.size() && quiet[i] == busy[i];
+      env.check(
+          same, $sformatf(
+          "entry %0d differs: '%s' and '%s'", i, quiet[i], (i < busy.size()) ? busy[i] : "nothing"
+          ));
+      if (!same) break;
+    end
     $display("  %0d trace entries compared", quiet.size());
     env.report_latency();
   endtask
@@ -1417,8 +1422,6 @@ module tb_shared_top;
   // ---------------------------------------------------------------------------
   // Preemption, reset and review-case helpers
   // ---------------------------------------------------------------------------
-  localparam int L_IDLE_NOMINAL = T_ACC + 1;
-
   function automatic element_t erase_element(int id);
     return make_element(0, 1, OP_ERASE, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, id);
   endfunction
@@ -1434,8 +1437,7 @@ module tb_shared_top;
         if (flash_erase[m] === 1'b1 && flash_suspend[m] === 1'b1 && flash_busy[m] === 1'b0) break;
         default: ;
       endcase
-      if (n == guard - 1)
-        env.error($sformatf("macro %0d: no %s within %0d cycles", m, what, guard));
+      env.check(n != guard - 1, $sformatf("macro %0d: no %s within %0d cycles", m, what, guard));
     end
     seen = cycle;
   endtask
@@ -1475,16 +1477,14 @@ module tb_shared_top;
       endcase
       pulses++;
       if (op.splits != 0) split++;
-      if (op.pulse_cycles != width || op.aborted) begin
-        wrong++;
-        env.error($sformatf(
-                  "%s: pulse time %0d, width %0d: %s", where, op.pulse_cycles, width, op.to_string()
-                  ));
-      end
+      if (op.pulse_cycles != width || op.aborted) wrong++;
+      env.check(op.pulse_cycles == width && !op.aborted, $sformatf(
+                "%s: pulse time %0d, width %0d: %s", where, op.pulse_cycles, width, op.to_string()
+                ));
     end
     $display("TARGET pulse_time %s macro=%0d pulses=%0d split=%0d wrong=%0d %s", where, m, pulses,
              split, wrong, (wrong == 0 && pulses > 0) ? "PASS" : "FAIL");
-    if (pulses == 0) env.error($sformatf("%s: no pulse in the operation log", where));
+    env.check(pulses != 0, $sformatf("%s: no pulse in the operation log", where));
   endfunction
 
   // Closed pulse that started in a given cycle
@@ -1565,14 +1565,14 @@ module tb_shared_top;
     while (x.done_cycle == 0) @(negedge clk);
     repeat (T_HV + T_ACC + 2) @(negedge clk);
     recover_after_reset(start, length);
-    if (x.addr_cycle != start + length || x.resp)
-      env.error($sformatf("read in the first cycle after reset: %s", x.sprint()));
+    env.check(x.addr_cycle == start + length && !x.resp, $sformatf(
+              "read in the first cycle after reset: %s", x.sprint()));
   endtask
 
   task automatic expect_idle_status(string where);
     bit [31:0] data;
     env.read_reg(int'(REG_STATUS), data);
-    if (data[15:0] != 0) env.error($sformatf("%s: STATUS %08h after reset", where, data));
+    env.check(data[15:0] == 0, $sformatf("%s: STATUS %08h after reset", where, data));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1653,9 +1653,9 @@ module tb_shared_top;
       $display("TARGET read_latency state=%s worst=%0d l_idle=%0d limit=%0d %s", name, worst[name],
                l_idle, limit, pass ? "PASS" : "FAIL");
       $display("  %0d reads sampled in state %s", count[name], name);
-      if (count[name] == 0) env.error($sformatf("no functional read sampled in state %s", name));
-      else if (worst[name] > limit)
-        env.error($sformatf("read latency %0d in state %s over L_idle + 4", worst[name], name));
+      env.check(count[name] > 0, $sformatf("no functional read sampled in state %s", name));
+      env.check(worst[name] <= limit, $sformatf(
+                "read latency %0d in state %s over L_idle + 4", worst[name], name));
     end
     foreach (other[i])
     if (count.exists(other[i])) begin
@@ -1663,10 +1663,10 @@ module tb_shared_top;
       $display("TARGET read_latency state=%s worst=%0d l_idle=%0d limit=%0d %s", name, worst[name],
                l_idle, limit, worst[name] <= limit ? "PASS" : "FAIL");
       $display("  %0d reads sampled in state %s", count[name], name);
-      if (worst[name] > limit)
-        env.error($sformatf("read latency %0d in state %s over L_idle + 4", worst[name], name));
-      if (name == "unlogged_pulse" || name == "unmatched_read" || name == "unsampled")
-        env.error($sformatf("%0d reads in unclassified state %s", count[name], name));
+      env.check(worst[name] <= limit, $sformatf(
+                "read latency %0d in state %s over L_idle + 4", worst[name], name));
+      env.check(name != "unlogged_pulse" && name != "unmatched_read" && name != "unsampled",
+                $sformatf("%0d reads in unclassified state %s", count[name], name));
     end
   endfunction
 
@@ -1691,11 +1691,10 @@ module tb_shared_top;
       if (x.latency < best) best = x.latency;
     end
     $display("  idle reads %0d, latency %0d to %0d cycles", reads, best, l_idle);
-    if (reads == 0) env.error("no idle read to measure L_idle");
-    if (l_idle != L_IDLE_NOMINAL || best != L_IDLE_NOMINAL)
-      env.error($sformatf(
-                "idle read latency %0d..%0d, expected T_ACC + 1 = %0d", best, l_idle, L_IDLE_NOMINAL
-                ));
+    env.check(reads != 0, "no idle read to measure L_idle");
+    env.check(l_idle == L_IDLE_NOMINAL && best == L_IDLE_NOMINAL, $sformatf(
+              "idle read latency %0d..%0d, expected T_ACC + 1 = %0d", best, l_idle, L_IDLE_NOMINAL
+              ));
   endtask
 
   task automatic add_over_erase(int m, bit [16:0] addr, int bit_index, int floor);
@@ -1873,59 +1872,70 @@ module tb_shared_top;
     apply_config();
     compare_pass(0, quiet, quiet_split);
     compare_pass(1, busy, busy_split);
-    if (quiet.size() != busy.size())
-      env.error($sformatf(
-                "%s mode: %0d trace entries without traffic, %0d with",
-                halt_mode ? "halt" : "continue",
-                quiet.size(),
-                busy.size()
-                ));
+    env.check(quiet.size() == busy.size(), $sformatf(
+              "%s mode: %0d trace entries without traffic, %0d with",
+              halt_mode ? "halt" : "continue",
+              quiet.size(),
+              busy.size()
+              ));
+    // Only the first five differences are reported
     foreach (quiet[i])
-      if (i < busy.size() && quiet[i] != busy[i]) begin
-        if (differences++ < 5)
-          env.error($sformatf(
-                    "%s mode entry %0d: '%s' without traffic, '%s' with",
-                    halt_mode ? "halt" : "continue",
-                    i,
-                    quiet[i],
-                    busy[i]
-                    ));
+      if (i < busy.size()) begin
+        bit same = quiet[i] == busy[i];
+        differences += !same;
+        env.check(same || differences > 5, $sformatf(
+                  "%s mode entry %0d: '%s' without traffic, '%s' with",
+                  halt_mode ? "halt" : "continue",
+                  i,
+                  quiet[i],
+                  busy[i]
+                  ));
       end
     $display(
         "  %s mode: %0d trace entries, %0d differ, split pulses %0d without and %0d with traffic",
         halt_mode ? "halt" : "continue", quiet.size(), differences, quiet_split, busy_split);
-    if (quiet_split != 0) env.error("pulse split without traffic");
-    if (busy_split == 0) env.error("traffic never preempted a pulse, lengthen the pulses");
+    env.check(quiet_split == 0, "pulse split without traffic");
+    env.check(busy_split != 0, "traffic never preempted a pulse, lengthen the pulses");
   endtask
 
   task automatic test_traffic_compare();
-    zmb_flash_pkg::zmb_flash_fault fault;
-    env.cfg.start_addr     = word_address(2, 0, 0);
-    env.cfg.size           = 2;
-    env.cfg.spare[0]       = 64'hC;
-    env.cfg.prog_width     = 10;
-    env.cfg.soft_width     = 5;
-    env.cfg.erase_width    = 8;
-    env.cfg.erase_prescale = 1;
-    env.cfg.prog_max       = 3;
-    env.cfg.erase_max      = 2;
-    env.cfg.soft_max       = 3;
+    zmb_fault_item fault = new(geometry);
+    env.cfg.start_addr      = word_address(2, 0, 0);
+    env.cfg.size            = 2;
+    env.cfg.spare[0]        = 64'hC;
+    env.cfg.prog_width      = 10;
+    env.cfg.soft_width      = 5;
+    env.cfg.erase_width     = 8;
+    env.cfg.erase_prescale  = 1;
+    env.cfg.prog_max        = 3;
+    env.cfg.erase_max       = 2;
+    env.cfg.soft_max        = 3;
 
-    // Over-erased cells in sector 2, stuck cells in sector 3 (pattern 3 programs bits 0 to 3)
-    for (int v = 0; v < 3; v++) begin
-      fault             = new(zmb_flash_pkg::FAULT_OE);
-      fault.victim_addr = word_address(2, 2 * v + 1, v);
-      fault.victim_bit  = $urandom_range(71, 0);
-      fault.floor       = int'($urandom_range(45, 0)) - 40;
-      compare_faults.push_back(fault);
+    // Over-erased cells in sector 2, stuck cells in sector 3. Pattern 3 programs
+    // bits 0 to 3, so a stuck-at-1 there fails the verify and a stuck-at-0 in
+    // bits 4 to 7 fails the read.
+    fault.sectors           = '{2};
+    fault.stuck_weight      = 0;
+    fault.over_erase_weight = 1;
+    repeat (3) begin
+      if (!fault.randomize()) env.error("fault: randomize() failed");
+      compare_faults.push_back(fault.fault);
     end
-    for (int i = 0; i < 2; i++) begin
-      fault             = new(zmb_flash_pkg::FAULT_SA);
-      fault.victim_addr = word_address(3, $urandom_range(7, 0), $urandom_range(3, 0));
-      fault.victim_bit  = (i == 0) ? $urandom_range(3, 0) : 4 + $urandom_range(3, 0);
-      fault.stuck_value = (i == 0);
-      compare_faults.push_back(fault);
-    end
+    fault.sectors           = '{3};
+    fault.stuck_weight      = 1;
+    fault.over_erase_weight = 0;
+    if (!fault.randomize() with {
+          stuck_value == 1;
+          victim_bit < 4;
+        })
+      env.error("fault: randomize() failed");
+    compare_faults.push_back(fault.fault);
+    if (!fault.randomize() with {
+          stuck_value == 0;
+          victim_bit >= 4 && victim_bit < 8;
+        })
+      env.error("fault: randomize() failed");
+    compare_faults.push_back(fault.fault);
     foreach (compare_faults[i]) $display("  fault %s", compare_faults[i].to_string());
 
     env.ahb.macros      = '{0, 0, 1};
@@ -1972,18 +1982,16 @@ module tb_shared_top;
     end
     $display("  %s offset %0d: read address phase %0d, latency %0d, %s", what, offset,
              x.addr_cycle, x.latency, op.to_string());
-    if (x.addr_cycle != target) env.error($sformatf("%s: read not on cycle %0d", what, target));
-    if (x.resp || x.latency > L_IDLE_NOMINAL + 4)
-      env.error($sformatf("%s offset %0d: %s", what, offset, x.sprint()));
-    if (op.pulse_cycles != width || op.aborted)
-      env.error(
-          $sformatf(
-          "%s offset %0d: time under pulse %0d, width %0d", what, offset, op.pulse_cycles, width));
-    if (offset >= 0 && op.splits != 0)
-      env.error($sformatf(
-                "%s offset %0d: a read in or after the last cycle split the pulse", what, offset));
-    if (offset < -1 && op.splits == 0)
-      env.error($sformatf("%s offset %0d: the read did not preempt the pulse", what, offset));
+    env.check(x.addr_cycle == target, $sformatf("%s: read not on cycle %0d", what, target));
+    env.check(!x.resp && x.latency <= L_IDLE_NOMINAL + 4, $sformatf(
+              "%s offset %0d: %s", what, offset, x.sprint()));
+    env.check(op.pulse_cycles == width && !op.aborted, $sformatf(
+              "%s offset %0d: time under pulse %0d, width %0d", what, offset, op.pulse_cycles, width
+              ));
+    env.check(offset < 0 || op.splits == 0, $sformatf(
+              "%s offset %0d: a read in or after the last cycle split the pulse", what, offset));
+    env.check(offset >= -1 || op.splits != 0, $sformatf(
+              "%s offset %0d: the read did not preempt the pulse", what, offset));
   endtask
 
   task automatic test_pulse_end_reads();
@@ -2052,9 +2060,9 @@ module tb_shared_top;
     count_spare_reads(from, first_cycle, cycle, spare_errors, other_okay);
     $display("  reads during %s: spare sectors ERROR %0d, other sectors OKAY %0d", kind,
              spare_errors, other_okay);
-    if (spare_errors == 0) env.error($sformatf("no spare-sector read during %s", kind));
-    if (other_okay == 0 && env.cfg.spare[env.cfg.macro] != 64'hF)
-      env.error($sformatf("no other-sector read during %s", kind));
+    env.check(spare_errors != 0, $sformatf("no spare-sector read during %s", kind));
+    env.check(other_okay != 0 || env.cfg.spare[env.cfg.macro] == 64'hF, $sformatf(
+              "no other-sector read during %s", kind));
   endtask
 
   task automatic test_spare_reads();
@@ -2109,11 +2117,11 @@ module tb_shared_top;
       count_spare_reads(from, halt_from, halt_from + 150, spare_errors, other_okay);
       $display("  reads during halt %0d: spare sectors ERROR %0d, other sectors OKAY %0d", halts,
                spare_errors, other_okay);
-      if (spare_errors == 0 || other_okay == 0)
-        env.error("halt: reads to spare and other sectors both expected");
+      env.check(spare_errors != 0 && other_okay != 0,
+                "halt: reads to spare and other sectors both expected");
     end
     env.check_end(status);
-    if (halts != 2) env.error($sformatf("%0d halts, expected 2", halts));
+    env.check(halts == 2, $sformatf("%0d halts, expected 2", halts));
     env.ahb.enable = 0;
     flash(0).clear_faults();
   endtask
@@ -2126,25 +2134,24 @@ module tb_shared_top;
     bit [31:0] status_after;
     bit [31:0] data;
     env.read_reg(int'(REG_STATUS), status_before);
-    if (!status_before[STATUS_BUSY]) env.error($sformatf("%s: WIR not locked", where));
+    env.check(status_before[STATUS_BUSY], $sformatf("%s: WIR not locked", where));
     env.write_reg(APB_SPARE_BASE, 32'hFFFF_FFFF, 1);
     env.write_reg(APB_SPARE_BASE + 1, 32'h1, 1);
     env.write_reg(APB_SPARE_BASE + 2, 32'h5, 0);
     env.read_reg(APB_SPARE_BASE, data);
-    if (data != env.cfg.spare[0][31:0])
-      env.error($sformatf("%s: refused spare write changed SPARE_LO[0] to %08h", where, data));
+    env.check(data == env.cfg.spare[0][31:0], $sformatf(
+              "%s: refused spare write changed SPARE_LO[0] to %08h", where, data));
     env.read_reg(APB_SPARE_BASE + 1, data);
-    if (data != env.cfg.spare[0][63:32])
-      env.error($sformatf("%s: refused spare write changed SPARE_HI[0] to %08h", where, data));
+    env.check(data == env.cfg.spare[0][63:32], $sformatf(
+              "%s: refused spare write changed SPARE_HI[0] to %08h", where, data));
     env.read_reg(APB_SPARE_BASE + 2, data);
-    if (data != 32'h5)
-      env.error($sformatf("%s: SPARE_LO[1] reads %08h after a write", where, data));
+    env.check(data == 32'h5, $sformatf("%s: SPARE_LO[1] reads %08h after a write", where, data));
     env.write_reg(APB_SPARE_BASE + 2, env.cfg.spare[1][31:0], 0);
 
     // Spare map refusals are not configuration writes, so the sticky flag stays
     env.read_reg(int'(REG_STATUS), status_after);
-    if (status_after[STATUS_REFUSED] != status_before[STATUS_REFUSED])
-      env.error($sformatf("%s: a refused spare write changed the refused flag", where));
+    env.check(status_after[STATUS_REFUSED] == status_before[STATUS_REFUSED], $sformatf(
+              "%s: a refused spare write changed the refused flag", where));
     $display("  %s: spare map of macro 0 refused, macro 1 accepted", where);
   endtask
 
@@ -2188,8 +2195,8 @@ module tb_shared_top;
     e = make_element(0, 1, OP_PROGRAM, 0, 0, 0, 0, 0, COUNT_BINARY, 0, 0, 8'h53);
     env.start_element(e);
     env.wait_halt_or_finish(status);
-    if (!status[STATUS_HALTED]) env.error("program fail did not halt");
-    else begin
+    env.check(status[STATUS_HALTED], "program fail did not halt");
+    if (status[STATUS_HALTED]) begin
       spare_write_checks("halted");
       env.handle_halt();
       env.wait_halt_or_finish(status);
@@ -2232,37 +2239,34 @@ module tb_shared_top;
     env.start_element(e);
     env.wait_halt_or_finish(status);
     finish_seen = env.apb.last_cycle;
-    if (!flash(1).busy_stuck || flash_busy[1] !== 1'b1)
-      env.error("busy of macro 1 not stuck when the command ended");
+    env.check(flash(1).busy_stuck && flash_busy[1] === 1'b1,
+              "busy of macro 1 not stuck when the command ended");
     pulse = null;
     for (int i = first; i < monitor1.ops.size(); i++)
       if (monitor1.ops[i].kind == PIN_PROGRAM) pulse = monitor1.ops[i];
-    if (pulse == null || test_pin_ops(monitor1, first) != 1)
-      env.error($sformatf(
-                "%0d test operations on macro 1, one program pulse expected",
-                test_pin_ops(
-                    monitor1, first
-                )
-                ));
-    else begin
+    env.check(
+        pulse != null && test_pin_ops(monitor1, first) == 1, $sformatf(
+        "%0d test operations on macro 1, one program pulse expected", test_pin_ops(monitor1, first)
+        ));
+    if (pulse != null && test_pin_ops(monitor1, first) == 1) begin
       $display("TARGET stuck_busy_end pulse_end=%0d lock_released_by=%0d watchdog=%0d %s",
                pulse.last, finish_seen, WATCHDOG_LIMIT,
                (finish_seen - pulse.last <= WATCHDOG_LIMIT + 32) ? "PASS" : "FAIL");
-      if (finish_seen - pulse.last > WATCHDOG_LIMIT + 32)
-        env.error("command not ended by the busy watchdog");
+      env.check(finish_seen - pulse.last <= WATCHDOG_LIMIT + 32,
+                "command not ended by the busy watchdog");
     end
     env.checkpoint(0);
     env.model.timeout();
     env.check_end(status, END_TIMEOUT);
-    if (env.model.fails.size() != 1 || env.model.fails[0].fail_type != FAIL_TIMEOUT)
-      env.error("one TIMEOUT fail expected");
+    env.check(env.model.fails.size() == 1 && env.model.fails[0].fail_type == FAIL_TIMEOUT,
+              "one TIMEOUT fail expected");
 
     // A functional read waiting on the stuck macro gets ERROR, the other macro is served
     env.ahb.single(1, word_address(2, 0, 1), 0, x);
     x.expect_error = 1;
-    if (!x.resp) env.error("read of the stuck macro got OKAY");
+    env.check(x.resp, "read of the stuck macro got OKAY");
     env.ahb.single(0, word_address(2, 0, 1), 0, x);
-    if (x.resp) env.error("read of macro 0 got ERROR while macro 1 is stuck");
+    env.check(!x.resp, "read of macro 0 got ERROR while macro 1 is stuck");
 
     // A command on macro 0 runs normally
     env.cfg.macro      = 0;
@@ -2279,7 +2283,7 @@ module tb_shared_top;
     env.start_element(e);
     env.wait_halt_or_finish(status);
     env.checkpoint(0);
-    if (test_pin_ops(monitor1, first) != 0) env.error("operation issued on the stuck macro");
+    env.check(test_pin_ops(monitor1, first) == 0, "operation issued on the stuck macro");
     env.model.timeout();
     env.check_end(status, END_TIMEOUT);
 
@@ -2333,8 +2337,8 @@ module tb_shared_top;
       end
       if (n == 40) begin
         env.read_reg(int'(REG_STATUS), data);
-        if (!data[STATUS_BUSY] || data[STATUS_FINISH])
-          env.error($sformatf("STATUS %08h: abort ended while the port holds the macro", data));
+        env.check(data[STATUS_BUSY] && !data[STATUS_FINISH], $sformatf(
+                  "STATUS %08h: abort ended while the port holds the macro", data));
       end
     end
     env.ahb.enable = 0;
@@ -2354,9 +2358,9 @@ module tb_shared_top;
     op = last_logged(0, zmb_flash_pkg::FLASH_ERASE);
     $display("  abort at %0d, last functional read ends %0d, erase %s", abort_cycle,
              last_functional, op == null ? "not logged" : op.to_string());
-    if (op == null || !op.aborted || op.end_cycle < abort_cycle)
-      env.error("aborted erase not recorded by the model");
-    else if (op.start_cycle > abort_cycle) env.error("erase logged after the abort is new");
+    env.check(op != null && op.aborted && op.end_cycle >= abort_cycle,
+              "aborted erase not recorded by the model");
+    env.check(op == null || op.start_cycle <= abort_cycle, "erase logged after the abort is new");
     env.check_end(status, END_ABORTED, 1);
 
     env.ahb.back_to_back_pct = 30;
@@ -2399,8 +2403,8 @@ module tb_shared_top;
     env.ahb.back_to_back_pct = 30;
     env.ahb.fixed_words.delete();
     env.checkpoint(0);
-    if (int'(flash(0).protocol_errors + flash(1).protocol_errors) != errors_before)
-      env.error("macro pins changed under a functional read when the test channel moved");
+    env.check(int'(flash(0).protocol_errors + flash(1).protocol_errors) == errors_before,
+              "macro pins changed under a functional read when the test channel moved");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2413,22 +2417,23 @@ module tb_shared_top;
     env.ahb.quiesce();
     env.sb.classify(0);
     env.ahb.pause = 0;
-    if (test_pin_ops(monitor0, first) != 0)
-      env.error($sformatf("%s: test operation after the reset", where));
+    env.check(test_pin_ops(monitor0, first) == 0, $sformatf(
+              "%s: test operation after the reset", where));
     env.skip_ops();
   endtask
 
   task automatic expect_aborted(zmb_flash_pkg::flash_op_kind_e kind, int unsigned reset_cycle,
                                 string where);
     zmb_flash_pkg::zmb_flash_op op = last_logged(0, kind);
-    if (op == null || !op.aborted || op.end_cycle + 2 < reset_cycle || op.end_cycle > reset_cycle + 2)
-      env.error($sformatf(
-                "%s: no aborted pulse ending at the reset in cycle %0d: %s",
-                where,
-                reset_cycle,
-                op == null ? "none" : op.to_string()
-                ));
-    else $display("  %s: %s", where, op.to_string());
+    bit ok = op != null && op.aborted && op.end_cycle + 2 >= reset_cycle &&
+        op.end_cycle <= reset_cycle + 2;
+    env.check(ok, $sformatf(
+              "%s: no aborted pulse ending at the reset in cycle %0d: %s",
+              where,
+              reset_cycle,
+              op == null ? "none" : op.to_string()
+              ));
+    if (ok) $display("  %s: %s", where, op.to_string());
   endtask
 
   task automatic test_reset_pulses();
@@ -2564,7 +2569,7 @@ module tb_shared_top;
         end
         apb_at(base + position - 1, 1, int'(REG_SIZE), 5, data, slverr);
       join
-      if (!slverr) env.error($sformatf("APB write in reset cycle %0d without PSLVERR", position));
+      env.check(slverr, $sformatf("APB write in reset cycle %0d without PSLVERR", position));
       expect_reg(int'(REG_SIZE), 1, "APB write in reset");
     end
 
@@ -2579,9 +2584,9 @@ module tb_shared_top;
       end
       begin
         apb_at(base, 1, APB_SPARE_BASE, 32'hF, data, slverr);
-        if (!slverr) env.error("spare map write in reset without PSLVERR");
+        env.check(slverr, "spare map write in reset without PSLVERR");
         apb_at(base + 2, 1, APB_COMMAND, 1, data, slverr);
-        if (!slverr) env.error("NEW_COMMAND in reset without PSLVERR");
+        env.check(slverr, "NEW_COMMAND in reset without PSLVERR");
       end
     join
     expect_reg(APB_SPARE_BASE, 0, "spare map write in reset");
@@ -2597,8 +2602,8 @@ module tb_shared_top;
       end
       begin
         apb_at(base + length, 0, APB_INFO, 0, data, slverr);
-        if (data != 32'h0102_3202 || slverr)
-          env.error($sformatf("INFO read in the first cycle after reset: %08h %0d", data, slverr));
+        env.check(data == 32'h0102_3202 && !slverr, $sformatf(
+                  "INFO read in the first cycle after reset: %08h %0d", data, slverr));
       end
     join
     base = cycle + 4;
@@ -2609,7 +2614,7 @@ module tb_shared_top;
       end
       begin
         apb_at(base + length, 1, int'(REG_SIZE), 3, data, slverr);
-        if (slverr) env.error("write in the first cycle after reset got PSLVERR");
+        env.check(!slverr, "write in the first cycle after reset got PSLVERR");
       end
     join
     expect_reg(int'(REG_SIZE), 3, "write in the first cycle after reset");
@@ -2644,6 +2649,7 @@ module tb_shared_top;
   task automatic test_reset_random();
     int resets = 8;
     element_t steps[$];
+    zmb_reset_item reset = new();
     void'($value$plusargs("RESETS=%d", resets));
 
     env.cfg.start_addr     = word_address(0, 0, 0);
@@ -2662,21 +2668,25 @@ module tb_shared_top;
         make_element(0, 2, OP_READ1, OP_PROGRAM, 0, 0, 5, 1, COUNT_GRAY, 0, 0, 8'hB1),
         make_element(1, 1, OP_READ0, 0, 0, 0, 5, 1, COUNT_LFSR, 1, 0, 8'hB2)
     };
+    reset.steps = steps.size();
     for (int n = 0; n < resets; n++) begin
       int unsigned reset_cycle;
       int unsigned target;
       int unsigned last_busy;
-      int length = $urandom_range(6, 1);
+      int length;
+      int stop;
       bit slverr;
       bit [31:0] data;
-      int stop = $urandom_range(2, 0);
+      if (!reset.randomize()) env.error("reset: randomize() failed");
+      length = int'(reset.length);
+      stop   = int'(reset.step);
 
       // Complete the steps before the one cut by the reset
       for (int k = 0; k < stop; k++) run_and_check(steps[k]);
       env.start_element(steps[stop]);
 
       // Poll STATUS until the reset so that the lock window stays known
-      target    = cycle + $urandom_range(600, 1);
+      target    = cycle + reset.delay;
       last_busy = cycle;
       while (cycle < target) begin
         env.read_reg(int'(REG_STATUS), data);
@@ -2688,7 +2698,7 @@ module tb_shared_top;
       end
       reset_cycle = cycle;
       slverr      = 1;
-      if (length >= 3) begin
+      if (reset.apb_in_reset()) begin
         env.apb.max_gap = 0;
         fork
           reset_dut(length);
@@ -2701,11 +2711,11 @@ module tb_shared_top;
       end else reset_dut(length);
       $display("  reset %0d: %0d cycles from cycle %0d in element %0d", n, length, reset_cycle,
                stop);
-      if (!slverr) env.error("APB write in reset completed without PSLVERR");
+      env.check(slverr, "APB write in reset completed without PSLVERR");
       env.read_reg(int'(REG_MODE), data);
-      if (data != 0) env.error($sformatf("MODE %0d after reset", data));
+      env.check(data == 0, $sformatf("MODE %0d after reset", data));
       env.read_reg(int'(REG_STATUS), data);
-      if (data[15:0] != 0) env.error($sformatf("STATUS %08h after reset", data));
+      env.check(data[15:0] == 0, $sformatf("STATUS %08h after reset", data));
       recover_after_reset(reset_cycle, length);
     end
     foreach (steps[k]) run_and_check(steps[k]);
@@ -2846,7 +2856,7 @@ module tb_shared_top;
     errors = env.error_count();
     for (int m = 0; m < N_MACROS; m++) errors += int'(flash(m).protocol_errors);
     if (errors == 0) begin
-      $display("TEST PASSED");
+      $display("TEST PASSED (%0d checks)", env.check_count());
       $finish;
     end else begin
       $display("TEST FAILED: %0d errors", errors);

@@ -5,6 +5,7 @@
 package zmb_tb_pkg;
 
   import zmb_pkg::*;
+  import zmb_stim_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Register word indices seen from APB
@@ -18,47 +19,8 @@ package zmb_tb_pkg;
   localparam logic [71:0] ALL_ONES = {72{1'b1}};
 
   // ---------------------------------------------------------------------------
-  // Geometry and configuration
+  // Configuration
   // ---------------------------------------------------------------------------
-  class zmb_geometry;
-    int n_macros;
-    int sector_bits;
-    int row_bits;
-    int col_bits;
-    int t_acc;
-    int watchdog_limit;
-
-    function new(int n_macros, int sector_bits, int row_bits, int col_bits, int t_acc,
-                 int watchdog_limit);
-      this.n_macros       = n_macros;
-      this.sector_bits    = sector_bits;
-      this.row_bits       = row_bits;
-      this.col_bits       = col_bits;
-      this.t_acc          = t_acc;
-      this.watchdog_limit = watchdog_limit;
-    endfunction
-
-    function int offset_bits();
-      return row_bits + col_bits;
-    endfunction
-
-    function int addr_bits();
-      return sector_bits + row_bits + col_bits;
-    endfunction
-
-    function int sectors();
-      return 1 << sector_bits;
-    endfunction
-
-    function int words_per_sector();
-      return 1 << offset_bits();
-    endfunction
-
-    function int sector_of(bit [16:0] addr);
-      return int'(addr >> offset_bits());
-    endfunction
-  endclass
-
   class zmb_engine_cfg;
     bit [16:0] start_addr                  = 0;
     bit [ 6:0] size                        = 1;
@@ -981,23 +943,29 @@ package zmb_tb_pkg;
     zmb_ahb_xfer       data_phase;
     bit                enable;
     bit                pause;
+    int                idle_left;
+
+    // Traffic knobs, copied into the mix and the transfer item before each draw
     int                macros           [$];
-    int                word_limit;
     int                idle_max;
     int                back_to_back_pct;
     int                bad_pct;
-    int                idle_left;
+    int                locked_spare_pct;
     int                fixed_words      [$];
+    zmb_ahb_mix        mix;
+    zmb_ahb_item       item;
 
-    function new(virtual zmb_ahb_if vif);
+    function new(virtual zmb_ahb_if vif, zmb_geometry geometry);
       this.vif         = vif;
       enable           = 0;
       pause            = 0;
-      word_limit       = 128;
       idle_max         = 6;
       back_to_back_pct = 30;
       bad_pct          = 0;
+      locked_spare_pct = 0;
       idle_left        = 0;
+      mix              = new(geometry);
+      item             = new(geometry);
     endfunction
 
     task init();
@@ -1015,22 +983,30 @@ package zmb_tb_pkg;
       return address_phase == null && data_phase == null;
     endfunction
 
+    // Spare sectors of the macro under test, for locked spare transfers
+    function void set_spare(int macro, bit [63:0] map, int sectors);
+      item.spare_macro = macro;
+      item.spare_sectors.delete();
+      for (int s = 0; s < sectors; s++) if (map[s]) item.spare_sectors.push_back(s);
+      mix.spare_known = item.spare_sectors.size() != 0;
+    endfunction
+
     function zmb_ahb_xfer random_xfer();
       zmb_ahb_xfer x = new();
-      int pick = $urandom_range(99, 0);
-      x.macro = macros.size() ? macros[$urandom_range(macros.size()-1, 0)] : 0;
-      if (fixed_words.size()) x.word = 17'(fixed_words[$urandom_range(fixed_words.size()-1, 0)]);
-      else x.word = 17'($urandom_range(word_limit - 1, 0));
-      x.write = 0;
-      if (pick < bad_pct) begin
-        int bad_kind = $urandom_range(2, 0);
-        case (bad_kind)
-          0: x.write = 1;
-          1: x.macro = 3;
-          default: x.word = 17'($urandom_range(17'h1FFFF, word_limit));
-        endcase
-      end
-      x.haddr = {10'($urandom()), 2'(x.macro), x.word, 3'($urandom())};
+      mix.set_shares(bad_pct, locked_spare_pct);
+      mix.back_to_back_pct = back_to_back_pct;
+      mix.listed_pct       = fixed_words.size() ? 100 : 0;
+      item.macros          = macros.size() ? macros : '{0};
+      item.words           = fixed_words;
+      item.idle_max        = idle_max;
+      if (!mix.randomize()) $fatal(1, "AHB mix: randomize() failed");
+      item.apply(mix);
+      if (!item.randomize()) $fatal(1, "AHB transfer: randomize() failed");
+      x.macro   = int'(item.macro);
+      x.word    = item.word;
+      x.write   = item.write;
+      x.haddr   = item.haddr;
+      idle_left = item.idle;
       return x;
     endfunction
 
@@ -1062,11 +1038,7 @@ package zmb_tb_pkg;
         @(negedge vif.clk);
         if (address_phase == null) begin
           if (idle_left > 0) idle_left--;
-          else if (enable && !pause) begin
-            address_phase = random_xfer();
-            idle_left = ($urandom_range(99, 0) < back_to_back_pct) ? 0 :
-                $urandom_range(idle_max, 1);
-          end
+          else if (enable && !pause) address_phase = random_xfer();
         end
         if (address_phase != null) begin
           address_phase.driven = 1;
@@ -1399,6 +1371,7 @@ package zmb_tb_pkg;
     zmb_engine_model  model;
     zmb_scoreboard    sb;
     zmb_engine_cfg    cfg;
+    zmb_apb_item      apb_item;
 
     // Expected state kept by the testbench
     element_t         wir;
@@ -1414,8 +1387,7 @@ package zmb_tb_pkg;
     int               lock_window;
 
     // Options of the running test
-    bit               probe_element;
-    bit               probe_refused_write;
+    bit               probe_apb;
     bit               read_err_during_run;
     bit               pop_during_run;
     bit               clear_log_each_element;
@@ -1429,12 +1401,12 @@ package zmb_tb_pkg;
       this.geometry          = geometry;
       lock_window            = -1;
       apb                    = new(apb_vif);
-      ahb                    = new(ahb_vif);
+      ahb                    = new(ahb_vif, geometry);
       model                  = new(geometry);
       sb                     = new(geometry, ahb);
       cfg                    = new();
-      probe_element          = 1;
-      probe_refused_write    = 0;
+      probe_apb              = 1;
+      apb_item               = new(geometry.n_macros);
       read_err_during_run    = 0;
       pop_during_run         = 0;
       clear_log_each_element = 1;
@@ -1448,6 +1420,14 @@ package zmb_tb_pkg;
 
     function void error(string text);
       sb.error(text);
+    endfunction
+
+    function void check(bit ok, string text);
+      sb.check(ok, text);
+    endfunction
+
+    function int check_count();
+      return sb.checks;
     endfunction
 
     function int error_count();
@@ -1489,6 +1469,96 @@ package zmb_tb_pkg;
         write_reg(APB_SPARE_BASE + 2 * m, cfg.spare[m][31:0]);
         write_reg(APB_SPARE_BASE + 2 * m + 1, cfg.spare[m][63:32]);
       end
+      follow_config();
+    endtask
+
+    // Traffic and probes aim at the configured macro
+    function void follow_config();
+      bit known_macro = int'(cfg.macro) < geometry.n_macros;
+      ahb.set_spare(int'(cfg.macro), known_macro ? cfg.spare[cfg.macro] : '0, geometry.sectors());
+      apb_item.set_test_macro(known_macro ? int'(cfg.macro) : -1);
+    endfunction
+
+    // Register value in force, written back by a probe
+    function bit [31:0] register_value(int index);
+      case (index)
+        int'(REG_START_ADDR):     return 32'(cfg.start_addr);
+        int'(REG_SIZE):           return 32'(cfg.size);
+        int'(REG_MACRO):          return 32'(cfg.macro);
+        int'(REG_MODE):           return 32'(cfg.halt_mode);
+        int'(REG_PROG_WIDTH):     return 32'(cfg.prog_width);
+        int'(REG_SOFT_WIDTH):     return 32'(cfg.soft_width);
+        int'(REG_ERASE_WIDTH):    return 32'(cfg.erase_width);
+        int'(REG_ERASE_PRESCALE): return 32'(cfg.erase_prescale);
+        int'(REG_MAX_PULSES):     return {20'd0, cfg.soft_max, cfg.erase_max, cfg.prog_max};
+        default: begin
+          int m = (index - APB_SPARE_BASE) / 2;
+          if (index < APB_SPARE_BASE || m >= geometry.n_macros) return 0;
+          return (index % 2) ? cfg.spare[m][63:32] : cfg.spare[m][31:0];
+        end
+      endcase
+    endfunction
+
+    // A refusal of the lock sets the sticky flag. The flag is cleared again
+    // when the probe alone set it, so that results compared between runs with
+    // different probes stay alike.
+    task note_refusal(string what);
+      bit [31:0] status;
+      read_reg(int'(REG_STATUS), status);
+      check(status[STATUS_REFUSED], $sformatf("%s: refused without the refused flag", what));
+      if (!refused_flag) control(CONTROL_CLEAR_REFUSED);
+    endtask
+
+    // One APB access drawn from the legal and refused mix. Configuration and
+    // spare writes put the value in force back, so they change nothing whether
+    // or not the lock refuses them. Near the ends of a command the lock cannot
+    // be told from the bus, so a refusal that depends on it is checked only
+    // where the wrapper is surely locked (halted).
+    task apb_probe(bit surely_locked);
+      bit [31:0] data;
+      bit [31:0] held;
+      bit [31:0] seen;
+      bit slverr;
+      string what;
+
+      apb_item.new_command_weight = surely_locked;
+      if (!apb_item.randomize()) begin
+        error("APB probe: randomize() failed");
+        return;
+      end
+      what = apb_item.sprint();
+      if (apb_item.kind inside {APB_CONFIG_WRITE, APB_SPARE_OTHER_WRITE, APB_SPARE_TEST_WRITE})
+        apb_item.data = register_value(int'(apb_item.index));
+      if (apb_item.kind == APB_NEW_COMMAND) apb_item.data = 1;
+      if (apb_item.kind == APB_STROBE_WRITE) read_reg(APB_ELEMENT_STAGE, held);
+      apb.access(apb_item.write, apb_item.paddr_index(), apb_item.data, apb_item.strobe, data,
+                 slverr);
+
+      case (apb_item.kind)
+        APB_ELEMENT_READ: check(data == wir, $sformatf("ELEMENT reads %08h, WIR %08h", data, wir));
+        APB_STATUS_READ: check(!slverr, $sformatf("%s: PSLVERR on a read", what));
+        APB_UNMAPPED_READ, APB_HIGH_READ:
+        check(data == 0 && !slverr, $sformatf("%s: reads %08h, PSLVERR %0d", what, data, slverr));
+        APB_CONFIG_WRITE, APB_NEW_COMMAND: begin
+          if (surely_locked) check(slverr, $sformatf("%s: accepted while halted", what));
+          if (slverr) note_refusal(what);
+        end
+        APB_SPARE_TEST_WRITE: begin
+          if (surely_locked) check(slverr, $sformatf("%s: accepted while halted", what));
+        end
+        APB_SPARE_OTHER_WRITE: check(!slverr, $sformatf("%s: refused", what));
+        APB_STROBE_WRITE: begin
+          check(slverr, $sformatf("%s: accepted", what));
+          read_reg(APB_ELEMENT_STAGE, seen);
+          check(seen == held, $sformatf("%s: ELEMENT_STAGE %08h became %08h", what, held, seen));
+        end
+        APB_HIGH_WRITE: begin
+          check(slverr, $sformatf("%s: accepted", what));
+          read_reg(int'(REG_SIZE), seen);
+          check(seen == 32'(cfg.size), $sformatf("%s: SIZE reads %08h", what, seen));
+        end
+        default: check(slverr, $sformatf("%s: accepted", what));
+      endcase
     endtask
 
     task check_config();
@@ -1634,15 +1704,7 @@ package zmb_tb_pkg;
           sb.lock_seen[lock_window] = last_busy_cycle;
         end
         if (status[STATUS_FINISH] || status[STATUS_HALTED]) return;
-        if (probe_element && $urandom_range(3, 0) == 0) begin
-          read_reg(int'(REG_ELEMENT), data);
-          sb.check(data == wir, $sformatf("ELEMENT reads %08h while locked, WIR %08h", data, wir));
-        end
-        if (probe_refused_write && $urandom_range(7, 0) == 0) begin
-          bit slverr;
-          apb.write(int'(REG_MODE), 32'(cfg.halt_mode), slverr);
-          if (slverr) refused_flag = 1;
-        end
+        if (probe_apb && $urandom_range(3, 0) == 0) apb_probe(0);
         if (read_err_during_run && $urandom_range(1, 0) == 0) begin
           zmb_fail_read r;
           read_fail_regs(0, r);
@@ -1683,6 +1745,7 @@ package zmb_tb_pkg;
             if (!monitors[m].ops[i].functional)
               error($sformatf("operation while halted: %s", monitors[m].ops[i].sprint()));
       ahb.pause = 0;
+      if (probe_apb) repeat (2) apb_probe(1);
       model.resume();
       control(CONTROL_CONTINUE);
     endtask

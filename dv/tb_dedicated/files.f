@@ -1,6 +1,7 @@
 -f rtl/dedicated.f
 dv/model/zmb_flash_pkg.sv
 dv/model/zmb_flash_model.sv
+dv/tb/zmb_stim_pkg.sv
 dv/tb_dedicated/tb_dedicated_pkg.sv
 dv/tb_dedicated/tb_dedicated_probe.sv
 dv/tb_dedicated/tb_dedicated_top.sv

@@ -14,14 +14,12 @@ package tb_dedicated_pkg;
   localparam int SECTOR_BITS = 2;
   localparam int ROW_BITS = 3;
   localparam int COL_BITS = 2;
-  localparam int T_ACC = 2;
   localparam int T_HV = 2;
   localparam int WATCHDOG_LIMIT = 1024;
   localparam int OFFSET_BITS = ROW_BITS + COL_BITS;
   localparam int SECTORS = 1 << SECTOR_BITS;
   localparam int SECTOR_WORDS = 1 << OFFSET_BITS;
   localparam int WORDS = SECTORS * SECTOR_WORDS;
-  localparam int L_IDLE = T_ACC + 1;
   localparam int PROGRAM_WORDS = 64;
 
   localparam logic [71:0] ALL_ONES = {72{1'b1}};

@@ -2,11 +2,16 @@
 // tb_dedicated_top.sv: top-level tests of the dedicated variant
 // =============================================================================
 
-module tb_dedicated_top;
+module tb_dedicated_top #(
+    parameter int T_ACC = 2
+);
 
   import zmb_pkg::*;
   import zmb_flash_pkg::*;
+  import zmb_stim_pkg::*;
   import tb_dedicated_pkg::*;
+
+  localparam int L_IDLE = T_ACC + 1;
 
   // ---------------------------------------------------------------------------
   // Scaled widths of the RAM programs
@@ -166,6 +171,7 @@ module tb_dedicated_top;
   zmb_flash_array        cells             [N_MACROS];
   bit             [63:0] spare             [N_MACROS];
   int                    errors;
+  int                    checks;
   int                    sys_accepted;
   int                    sys_responses;
   int                    worst_latency;
@@ -181,19 +187,25 @@ module tb_dedicated_top;
   endfunction
 
   function automatic void check(bit ok, string text);
+    checks++;
     if (!ok) error(text);
   endfunction
+
+  // Stimulus
+  zmb_geometry                      geometry;
+  zmb_ahb_mix                       traffic_mix;
+  zmb_ahb_item                      traffic_item;
 
   // ---------------------------------------------------------------------------
   // Invariant monitors
   // ---------------------------------------------------------------------------
-  logic                      rst_sampled;
-  logic                      reset_seen;
-  logic [N_MACROS-1:0]       busy_last;
-  logic [N_MACROS-1:0][16:0] addr_last;
-  logic [N_MACROS-1:0][71:0] wdata_last;
-  logic [N_MACROS-1:0][ 1:0] margin_last;
-  logic [N_MACROS-1:0]       suspend_last;
+  logic                             rst_sampled;
+  logic                             reset_seen;
+  logic        [N_MACROS-1:0]       busy_last;
+  logic        [N_MACROS-1:0][16:0] addr_last;
+  logic        [N_MACROS-1:0][71:0] wdata_last;
+  logic        [N_MACROS-1:0][ 1:0] margin_last;
+  logic        [N_MACROS-1:0]       suspend_last;
 
   // The design may start from random state, so its outputs are checked from
   // the edge after the first reset edge
@@ -303,19 +315,26 @@ module tb_dedicated_top;
   // ---------------------------------------------------------------------------
   task automatic ahb_read(int macro, addr_t word, bit now, output bit okay, output bit [71:0] data,
                           output int latency, output bit locked_window);
+    ahb_transfer({10'd0, 2'(macro), word, 3'd0}, 1'b0, now, okay, data, latency, locked_window);
+  endtask
+
+  task automatic ahb_transfer(bit [31:0] address, bit write, bit now, output bit okay,
+                              output bit [71:0] data, output int latency, output bit locked_window);
+    int macro = int'(address[21:20]);
     // Drive just after the edge, never in the timestep of the edge itself
     if (!now) @(negedge clk);
     else #1;
     hsel = 1'b1;
     htrans = 2'b10;
-    hwrite = 1'b0;
-    haddr = {10'd0, 2'(macro), word, 3'd0};
+    hwrite = write;
+    haddr = address;
     locked_window = wrapper_locked[macro];
     do @(posedge clk); while (hreadyout !== 1'b1);
     #1;
     locked_window |= wrapper_locked[macro];
     hsel    = 1'b0;
     htrans  = 2'b00;
+    hwrite  = 1'b0;
     latency = 0;
     do begin
       @(posedge clk);
@@ -354,14 +373,40 @@ module tb_dedicated_top;
     end
   endtask
 
-  task automatic ahb_traffic(int sector_bias);
+  // One drawn transfer. Writes and words above the address width end with
+  // ERROR, reads follow the rules of ahb_checked_read.
+  task automatic ahb_checked_transfer(zmb_ahb_item item);
+    bit        okay;
+    bit [71:0] data;
+    int        latency;
+    bit        locked_window;
+    if (!item.write && item.word < WORDS) begin
+      ahb_checked_read(int'(item.macro), addr_t'(item.word));
+      return;
+    end
+    ahb_transfer(item.haddr, item.write, 1'b0, okay, data, latency, locked_window);
+    check(!okay, $sformatf("AHB %s: OKAY where ERROR is due", item.sprint()));
+    if (!okay) ahb_errors++;
+  endtask
+
+  // Three transfers in four go to the sector named, when one is
+  task automatic ahb_traffic(int sector_bias, int idle_max);
+    traffic_mix.back_to_back_pct = 3;
+    traffic_mix.legal_weight     = 96;
+    traffic_mix.write_weight     = 2;
+    traffic_mix.bad_word_weight  = 2;
+    traffic_mix.listed_pct       = (sector_bias >= 0) ? 75 : 0;
+    traffic_item.idle_max        = idle_max;
+    traffic_item.words.delete();
+    if (sector_bias >= 0)
+      for (int w = 0; w < SECTOR_WORDS; w++)
+        traffic_item.words.push_back((sector_bias << OFFSET_BITS) | w);
     while (traffic_on) begin
-      int    macro = $urandom_range(N_MACROS - 1);
-      addr_t word = addr_t'($urandom_range(WORDS - 1));
-      if (sector_bias >= 0 && $urandom_range(3) != 0)
-        word = addr_t'((sector_bias << OFFSET_BITS) | $urandom_range(SECTOR_WORDS - 1));
-      repeat ($urandom_range(30)) @(negedge clk);
-      ahb_checked_read(macro, word);
+      if (!traffic_mix.randomize()) error("AHB mix: randomize() failed");
+      traffic_item.apply(traffic_mix);
+      if (!traffic_item.randomize()) error("AHB transfer: randomize() failed");
+      repeat (traffic_item.idle) @(negedge clk);
+      ahb_checked_transfer(traffic_item);
     end
   endtask
 
@@ -447,6 +492,7 @@ module tb_dedicated_top;
       bit same = op.kind == expected[i].kind && op.addr == expected[i].addr;
       if (op.kind == FLASH_READ) same &= op.margin == expected[i].margin;
       if (op.kind == FLASH_PROGRAM) same &= op.data == expected[i].data && !op.aborted;
+      checks++;
       if (!same) begin
         error($sformatf(
               "macro %0d op %0d: %s at %05h margin %0d data %018h, predicted %s at %05h margin %0d data %018h",
@@ -657,14 +703,39 @@ module tb_dedicated_top;
   // ELEMENT reads at random while the wrappers run on or stay halted
   task automatic random_element_reads(int count, element_t loaded);
     bit [31:0] word;
+    zmb_sys_item item = new(N_MACROS);
+    item.only(SYS_ITEM_WRAPPER_READ);
+    item.gap_max = 20;
     for (int i = 0; i < count; i++) begin
-      int wrapper = $urandom_range(N_MACROS - 1);
-      bit locked = wrapper_locked[wrapper];
+      int wrapper;
+      bit locked;
+      if (!item.randomize() with {addr == 8'(REG_ELEMENT);})
+        error("system command: randomize() failed");
+      wrapper = int'(item.wrapper);
+      locked  = wrapper_locked[wrapper];
       wrapper_read(wrapper, REG_ELEMENT, word);
       check(word == 32'(loaded), $sformatf(
             "wrapper %0d ELEMENT %08h, loaded %08h", wrapper, word, 32'(loaded)));
       if (locked) locked_reads++;
-      repeat ($urandom_range(20)) @(negedge clk);
+      repeat (item.gap) @(negedge clk);
+    end
+  endtask
+
+  // Drawn system commands with the response the controller state calls for
+  task automatic sys_random(zmb_sys_item item, int count, bit running, bit halted);
+    for (int i = 0; i < count; i++) begin
+      bit        rsp_error;
+      bit [31:0] rdata;
+      bit        expected;
+      if (!item.randomize()) begin
+        error("system command: randomize() failed");
+        return;
+      end
+      expected = item.refused(running, halted, 1'b0);
+      sys_access(item.cmd, int'(item.wrapper), int'(item.addr), item.wdata, rsp_error, rdata);
+      check(rsp_error == expected, $sformatf(
+            "%s: error response %0d, expected %0d", item.sprint(), rsp_error, expected));
+      repeat (item.gap) @(negedge clk);
     end
   endtask
 
@@ -712,14 +783,15 @@ module tb_dedicated_top;
   endtask
 
   task automatic test_halt(bit abort);
-    bit    [31:0] word;
-    addr_t        last_sector = addr_t'((SECTORS - 1) << OFFSET_BITS);
-    bit           last_erased;
-    bit           rsp_error;
-    bit           okay;
-    bit    [71:0] data;
-    int           latency;
-    bit           locked_window;
+    zmb_sys_item        item;
+    bit          [31:0] word;
+    addr_t              last_sector = addr_t'((SECTORS - 1) << OFFSET_BITS);
+    bit                 last_erased;
+    bit                 rsp_error;
+    bit                 okay;
+    bit          [71:0] data;
+    int                 latency;
+    bit                 locked_window;
 
     cycle_limit = cycle + 400_000;
     prepare(1'b0);
@@ -750,6 +822,13 @@ module tb_dedicated_top;
           "locked wrapper STATUS %08h after a write", word));
     wrapper_read(HALT_WRAPPER, REG_ELEMENT, word);
     check(word == 32'(erase_element(1'b0, 5)), $sformatf("halted wrapper ELEMENT %08h", word));
+
+    // Drawn commands while halted, refused ones among them
+    item                     = new(N_MACROS);
+    item.load_ram_weight     = 1;
+    item.wrapper_read_weight = 1;
+    sys_random(item, 6, 1'b0, 1'b1);
+    check(halted === 1'b1, "controller left halted by the drawn commands");
 
     wrapper_control(HALT_WRAPPER, 1 << (abort ? CONTROL_ABORT : CONTROL_CONTINUE));
     sys_command(SYS_RESUME, 0, 0, 32'd0);
@@ -1177,9 +1256,11 @@ module tb_dedicated_top;
 
     cycle_limit = cycle + 4_000_000;
     prepare(1'b1);
+    // The ROM program runs for about two million cycles and its spare sectors
+    // refuse almost every read, so reads are spread out to keep the run short
     traffic_on = 1'b1;
     fork
-      ahb_traffic(-1);
+      ahb_traffic(-1, 500);
     join_none
     sys_command(SYS_START, 0, 0, 32'd0);
     wait_done_or_halted(3_000_000);
@@ -1201,7 +1282,7 @@ module tb_dedicated_top;
     load_program(words);
     traffic_on = 1'b1;
     fork
-      ahb_traffic(SECTORS - 1);
+      ahb_traffic(SECTORS - 1, 30);
     join_none
     sys_command(SYS_START, 0, 1, 32'd0);
     wait_done_or_halted(1_000_000);
@@ -1234,6 +1315,7 @@ module tb_dedicated_top;
     element_t               read_ones;
     longint unsigned        rise;
     longint unsigned        accept;
+    zmb_sys_item            item;
 
     cycle_limit = cycle + 600_000;
     foreach (cells[m])
@@ -1293,6 +1375,16 @@ module tb_dedicated_top;
       predict_element(read_ones, 0, SECTORS, expected[m]);
     end
     sys_command(SYS_START, 0, 1, 32'd0);
+
+    // Drawn commands while the program runs, refused ones among them
+    item                     = new(N_MACROS);
+    item.reserved_weight     = 2;
+    item.resume_weight       = 1;
+    item.load_ram_weight     = 1;
+    item.start_weight        = 1;
+    item.access_weight       = 2;
+    item.wrapper_read_weight = 1;
+    sys_random(item, 8, 1'b1, 1'b0);
     sys_status(word);
     check(word[SYS_BUSY] && !word[SYS_DONE], $sformatf("STATUS %08h while running", word));
     sys_refused(SYS_LOAD_RAM, 0, 13, 32'(erase_element(1'b1, 9)), "LOAD_RAM while running");
@@ -1309,6 +1401,11 @@ module tb_dedicated_top;
       wrapper_read(m, REG_SIZE, word);
       check(word == SECTORS, $sformatf("wrapper %0d SIZE %0d", m, word));
     end
+
+    // Drawn commands once done, reserved codes among them
+    item = new(N_MACROS);
+    item.wrapper_read_weight = 1;
+    sys_random(item, 8, 1'b0, 1'b0);
 
     // an illegal instruction ends with fail, and START clears done and fail
     load_program('{ins_select('hF), 32'hF000_0000});
@@ -1349,6 +1446,7 @@ module tb_dedicated_top;
     string test;
 
     errors            = 0;
+    checks            = 0;
     sys_accepted      = 0;
     sys_responses     = 0;
     worst_latency     = 0;
@@ -1369,6 +1467,9 @@ module tb_dedicated_top;
     hwrite            = 1'b0;
     probe_errors      = 0;
     foreach (spare[m]) spare[m] = '0;
+    geometry     = new(N_MACROS, SECTOR_BITS, ROW_BITS, COL_BITS, T_ACC, WATCHDOG_LIMIT);
+    traffic_mix  = new(geometry);
+    traffic_item = new(geometry);
     #1;
     foreach (cells[m]) cells[m] = flash_macros[m];
 
@@ -1398,7 +1499,7 @@ module tb_dedicated_top;
           "macro %0d: %0d protocol violations", m, cells[m].protocol_errors));
     check(probe_errors == 0, $sformatf("%0d WIR lock violations", probe_errors));
     $display("WIR reads while locked: %0d", locked_element_reads);
-    if (errors == 0) $display("TEST PASSED");
+    if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "TEST FAILED: %0d errors", errors);
