@@ -6,3 +6,4 @@ dv/tb/tb_shared_cover.sv
 dv/tb/zmb_stim_pkg.sv
 dv/tb/zmb_tb_pkg.sv
 dv/tb/tb_shared_top.sv
+dv/tb/tb_shared_tacc.sv

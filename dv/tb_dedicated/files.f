@@ -5,3 +5,4 @@ dv/tb/zmb_stim_pkg.sv
 dv/tb_dedicated/tb_dedicated_pkg.sv
 dv/tb_dedicated/tb_dedicated_probe.sv
 dv/tb_dedicated/tb_dedicated_top.sv
+dv/tb_dedicated/tb_dedicated_tacc.sv
