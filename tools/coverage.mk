@@ -18,7 +18,13 @@ COVERAGE_TIMEOUT ?= 900
 # for minutes are built at -O1.
 COVERAGE_OPT     ?= -O0
 COVERAGE_OPT_FOR ?= tb_campaign=-O1 tb_dedicated_campaign=-O1 tb_dedicated_top=-O1 \
-                    tb_controller_top=-O1 tb_result_diag=-O1
+                    tb_dedicated_tacc4=-O1 tb_controller_top=-O1 tb_result_diag=-O1
+
+# Solver of randomize() in the coverage builds. Verilator hands every call with
+# constraints to an external solver, and Yices answers the testbench's calls
+# several times faster than Z3, the default.
+VERILATOR_SOLVER ?= yices-smt2 --incremental
+export VERILATOR_SOLVER
 
 COVERAGE_BUILD := verilator --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style \
