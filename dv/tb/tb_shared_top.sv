@@ -1437,7 +1437,8 @@ module tb_shared_top #(
         if (flash_erase[m] === 1'b1 && flash_suspend[m] === 1'b1 && flash_busy[m] === 1'b0) break;
         default: ;
       endcase
-      env.check(n != guard - 1, $sformatf("macro %0d: no %s within %0d cycles", m, what, guard));
+      if (n == guard - 1)
+        env.error($sformatf("macro %0d: no %s within %0d cycles", m, what, guard));
     end
     seen = cycle;
   endtask
