@@ -18,7 +18,6 @@ from draw_mutants import COLUMNS, drawn_units, read_table  # noqa: E402
 TABLE = "dv/mutants/mutants.tsv"
 ENABLED = "dv/mutants/enabled.list"
 WAIVERS = "dv/mutants/waivers.list"
-KNOWN_ISSUES = "dv/known_issues.list"
 
 KILLED = "KILLED"
 SURVIVED = "SURVIVED"
@@ -42,21 +41,6 @@ class Result:
     status: str
     seconds: float = 0.0
     detail: str = ""
-
-
-def read_names(path):
-    """First word of every line, with the rest of the line as its note."""
-    names = {}
-    if not os.path.exists(path):
-        return names
-    with open(path, encoding="utf-8") as handle:
-        for raw in handle:
-            line = raw.strip()
-            if not line or line.startswith("#"):
-                continue
-            words = line.split(None, 1)
-            names[words[0]] = words[1] if len(words) > 1 else ""
-    return names
 
 
 # -----------------------------------------------------------------------------
@@ -116,23 +100,20 @@ def run_mutant(row, test, root, sim_run, sim_build, log_dir, timeout):
             run_tests.expand_template(sim_run, test), copy, log_path, timeout, header)
         result.seconds += seconds
         text = run_tests.read_log(log_path)
-        failed_line = run_tests.FAIL_LINE.search(text)
+        reason = run_tests.judge(code, timed_out, text, timeout)
         if timed_out:
             result.status = TIMEOUT
-            result.detail = f"wall-clock time-out after {timeout} s"
-        elif failed_line:
-            result.status = KILLED
-            result.detail = failed_line.group(0).strip()
-        elif code == 0 and run_tests.PASS_LINE.search(text):
+            result.detail = reason
+        elif not reason:
             result.status = SURVIVED
-        elif CHECK_EXIT and code == int(CHECK_EXIT):
-            # An assertion of the design or the testbench fired, so the
-            # simulation itself flagged the fault
+        elif code == 0 or run_tests.FAIL_LINE.search(text) or (CHECK_EXIT and code == int(CHECK_EXIT)):
+            # The test failed by its own verdict, an assertion or $error, or
+            # by the runner's rule for a pass line with no checks counted
             result.status = KILLED
-            result.detail = f"assertion or $error, exit code {code}"
+            result.detail = reason
         else:
             result.status = NO_VERDICT
-            result.detail = f"exit code {code} without a TEST FAILED line"
+            result.detail = f"{reason}, without a TEST FAILED line"
         return result
     finally:
         shutil.rmtree(work, ignore_errors=True)
@@ -148,10 +129,6 @@ def stop_on_term(signum, frame):
 def main():
     signal.signal(signal.SIGTERM, stop_on_term)
     parser = argparse.ArgumentParser(description="Run the mutant table rows of the enabled units.")
-    parser.add_argument("--root", default=".")
-    parser.add_argument("--table", default=TABLE)
-    parser.add_argument("--enabled", default=ENABLED)
-    parser.add_argument("--waivers", default=WAIVERS)
     parser.add_argument("--ids", nargs="*", default=[], help="run only these rows")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one run, seconds")
@@ -162,16 +139,16 @@ def main():
                         help="compile-only command template (default: $SIM_BUILD)")
     args = parser.parse_args()
 
-    root = os.path.abspath(args.root)
-    enabled = read_names(os.path.join(root, args.enabled))
+    root = os.getcwd()
+    enabled = run_tests.read_names(os.path.join(root, ENABLED))
     if not enabled:
-        print(f"no unit is enabled in {args.enabled}, so no mutant runs")
+        print(f"no unit is enabled in {ENABLED}, so no mutant runs")
         print("0 killed, 0 survived")
         return 0
 
-    table_path = os.path.join(root, args.table)
+    table_path = os.path.join(root, TABLE)
     if not os.path.exists(table_path):
-        print(f"units are enabled but the mutant table {args.table} is missing")
+        print(f"units are enabled but the mutant table {TABLE} is missing")
         return 1
     if not args.sim or not args.build:
         print("no simulator command: set SIM_RUN and SIM_BUILD or pass --sim and --build")
@@ -180,7 +157,7 @@ def main():
     rows = read_table(table_path)
     broken = [row for row in rows if len(row) != len(COLUMNS)]
     if broken:
-        print(f"{len(broken)} rows of {args.table} do not have {len(COLUMNS)} fields")
+        print(f"{len(broken)} rows of {TABLE} do not have {len(COLUMNS)} fields")
         return 1
     undrawn = sorted(set(enabled) - drawn_units(table_path))
     if undrawn:
@@ -189,17 +166,16 @@ def main():
     rows = [row for row in rows if row["unit"] in enabled]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    waived = read_names(os.path.join(root, args.waivers))
+    waived = run_tests.read_names(os.path.join(root, WAIVERS))
     if len(waived) > 2:
-        print(f"{args.waivers} waives {len(waived)} mutants, and at most two may be waived")
+        print(f"{WAIVERS} waives {len(waived)} mutants, and at most two may be waived")
         return 1
     unreasoned = [name for name, reason in waived.items() if not reason]
     if unreasoned:
         print(f"waivers without a reason: {' '.join(unreasoned)}")
         return 1
 
-    tests = {test.name: test for test in run_tests.load_tests(root, run_tests.DEFAULT_LISTS)
-             if not test.problem}
+    tests = {test.name: test for test in run_tests.load_tests(root) if not test.problem}
     log_dir = os.path.join(root, args.log_dir)
     os.makedirs(log_dir, exist_ok=True)
 
@@ -244,7 +220,7 @@ def main():
     killed = [result for result in results if result.status == KILLED]
     survivors = [result for result in results if result.status in NOT_KILLED]
     # A survivor listed as a known issue is reported but does not fail the run
-    known = read_names(os.path.join(root, KNOWN_ISSUES))
+    known = run_tests.read_names(os.path.join(root, run_tests.KNOWN_ISSUES))
     open_survivors = [result for result in survivors
                       if result.row["id"] not in waived and result.row["id"] not in known]
     dropped = [result for result in results if result.status in (NO_BUILD, LINE_GONE)]

@@ -12,16 +12,16 @@ import shlex
 import signal
 import subprocess
 import sys
-import threading
 import time
 from dataclasses import dataclass, field
 
 DEFAULT_LISTS = ["dv/**/tests.list"]
-DEFAULT_KNOWN = "dv/known_issues.list"
-DEFAULT_TIMEOUT = 600
+KNOWN_ISSUES = "dv/known_issues.list"
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
-PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
+# A pass needs its count of comparisons, and a count of 0 is no pass
+PASS_LINE = re.compile(r"^TEST PASSED \(([1-9][0-9]*) checks\)[ \t]*$", re.MULTILINE)
+ANY_PASS_LINE = re.compile(r"^(?!#).*TEST PASSED.*$", re.MULTILINE)
 # A failure may also come inside the message of $fatal
 FAIL_LINE = re.compile(r"TEST FAILED\b.*$", re.MULTILINE)
 TARGET_LINE = re.compile(r"^TARGET .*$", re.MULTILINE)
@@ -47,20 +47,11 @@ class Test:
 @dataclass
 class Outcome:
     test: Test
-    passed: bool
-    seconds: float
+    passed: bool = False
+    seconds: float = 0.0
     reason: str = ""
-    timed_out: bool = False
-    verdict: str = ""
     log_path: str = ""
     targets: list = field(default_factory=list)
-
-
-def find_lists(root, patterns):
-    found = []
-    for pattern in patterns:
-        found.extend(sorted(glob.glob(os.path.join(root, pattern), recursive=True)))
-    return found
 
 
 def parse_list(root, path):
@@ -68,35 +59,35 @@ def parse_list(root, path):
     origin_file = os.path.relpath(path, root)
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, start=1):
-            line = raw.strip()
-            if not line or line.startswith("#"):
+            words = raw.split()
+            if not words or words[0].startswith("#"):
                 continue
-            words = line.split()
             origin = f"{origin_file}:{number}"
             if len(words) < 4:
                 tests.append(Test(words[0], "", "", "", [], origin,
                                   "fewer than four fields (name, file list, top, seed)"))
                 continue
-            test = Test(words[0], words[1], words[2], words[3], words[4:], origin)
+            test = Test(*words[:4], words[4:], origin)
             for word in [word for word in test.plusargs if word.startswith(RANDOM_INIT_ARG)]:
                 test.plusargs.remove(word)
                 test.random_init = word[len(RANDOM_INIT_ARG):]
             if not NAME_PATTERN.match(test.name):
                 test.problem = "test name may hold only letters, digits, '_', '.' and '-'"
-            elif not re.fullmatch(r"\d+", test.seed):
+            elif not test.seed.isdigit():
                 test.problem = f"seed '{test.seed}' is not a non-negative integer"
             elif any(not word.startswith("+") for word in test.plusargs):
                 test.problem = "words after the seed must be plusargs (+name or +name=value)"
-            elif RANDOM_INIT_ARG in line and not NAME_PATTERN.match(test.random_init):
+            elif RANDOM_INIT_ARG in raw and not NAME_PATTERN.match(test.random_init):
                 test.problem = f"{RANDOM_INIT_ARG} must name the module that starts from random state"
             tests.append(test)
     return tests
 
 
-def load_tests(root, patterns):
+def load_tests(root, patterns=DEFAULT_LISTS):
     tests = []
-    for path in find_lists(root, patterns):
-        tests.extend(parse_list(root, path))
+    for pattern in patterns:
+        for path in sorted(glob.glob(os.path.join(root, pattern), recursive=True)):
+            tests.extend(parse_list(root, path))
 
     first_seen = {}
     for test in tests:
@@ -106,19 +97,16 @@ def load_tests(root, patterns):
     return tests
 
 
-def load_known(root, path):
-    known = {}
-    full = os.path.join(root, path)
-    if not os.path.exists(full):
-        return known
-    with open(full, encoding="utf-8") as handle:
-        for raw in handle:
-            line = raw.strip()
-            if not line or line.startswith("#"):
-                continue
-            words = line.split(None, 1)
-            known[words[0]] = words[1] if len(words) > 1 else ""
-    return known
+def read_names(path):
+    """First word of every line, with the rest of the line as its note."""
+    names = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for raw in handle:
+                words = raw.split(None, 1)
+                if words and not words[0].startswith("#"):
+                    names[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return names
 
 
 # -----------------------------------------------------------------------------
@@ -137,9 +125,8 @@ def expand_template(template, test, random_init=None):
     words = []
     for word in shlex.split(template):
         if word == "{plusargs}":
-            words.extend(start_words)
+            words.extend(start_words + test.plusargs)
             start_words = []
-            words.extend(test.plusargs)
         else:
             words.append(word.replace("{files}", test.file_list)
                              .replace("{top}", test.top)
@@ -148,65 +135,29 @@ def expand_template(template, test, random_init=None):
 
 
 # -----------------------------------------------------------------------------
-# Process control
+# Processes
 # -----------------------------------------------------------------------------
+# Each command runs in a process group of its own, so that a time-out or an
+# interrupt also stops the compiler and simulator processes it started.
 running = set()
-running_lock = threading.Lock()
-stopping = threading.Event()
+stopping = [False]
 
 
 def kill_group(process):
     try:
-        os.killpg(process.pid, signal.SIGTERM)
+        os.killpg(process.pid, signal.SIGKILL)
     except ProcessLookupError:
-        return
-    try:
-        process.wait(timeout=5)
-    except subprocess.TimeoutExpired:
-        try:
-            os.killpg(process.pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
-        process.wait()
-
-
-def kill_all():
-    stopping.set()
-    with running_lock:
-        processes = list(running)
-    for process in processes:
-        kill_group(process)
-
-
-def run_parallel(jobs, work, items, on_done=None):
-    """Run work(item) on a pool of threads. Results come in order of completion."""
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs))
-    results = []
-    try:
-        futures = [pool.submit(work, item) for item in items]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            if on_done:
-                on_done(result)
-    except KeyboardInterrupt:
-        # Leaving the pool would wait for every running test, so the
-        # simulators are stopped first.
-        pool.shutdown(wait=False, cancel_futures=True)
-        kill_all()
-        raise
-    pool.shutdown()
-    return results
+        pass
+    process.wait()
 
 
 def run_command(words, cwd, log_path, timeout, header=""):
     """Run one command into its log. Returns (exit code, seconds, timed out)."""
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
-        if header:
-            log.write(header)
-            log.flush()
-        if stopping.is_set():
+        log.write(header)
+        log.flush()
+        if stopping[0]:
             log.write("not started: the run was stopped\n")
             return None, 0.0, False
         try:
@@ -214,22 +165,34 @@ def run_command(words, cwd, log_path, timeout, header=""):
                                        stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as error:
             log.write(f"cannot start: {error}\n")
-            return None, time.monotonic() - start, False
-        with running_lock:
-            running.add(process)
-        timed_out = False
+            return None, 0.0, False
+        running.add(process)
         try:
-            code = process.wait(timeout=timeout)
+            code, timed_out = process.wait(timeout=timeout), False
         except subprocess.TimeoutExpired:
-            # The whole process group goes, because the simulator may have
-            # started children of its own.
-            timed_out = True
             kill_group(process)
-            code = process.returncode
-        finally:
-            with running_lock:
-                running.discard(process)
+            code, timed_out = process.returncode, True
+        running.discard(process)
     return code, time.monotonic() - start, timed_out
+
+
+def run_parallel(jobs, work, items, on_done=None):
+    """Run work(item) on a pool of threads. Results come in order of completion."""
+    results = []
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs))
+    try:
+        for future in concurrent.futures.as_completed([pool.submit(work, item) for item in items]):
+            results.append(future.result())
+            if on_done:
+                on_done(results[-1])
+    except KeyboardInterrupt:
+        stopping[0] = True
+        pool.shutdown(wait=False, cancel_futures=True)
+        for process in list(running):
+            kill_group(process)
+        raise
+    pool.shutdown()
+    return results
 
 
 def read_log(log_path):
@@ -238,53 +201,54 @@ def read_log(log_path):
 
 
 # -----------------------------------------------------------------------------
-# One test
+# Verdict
 # -----------------------------------------------------------------------------
+def judge(code, timed_out, text, timeout):
+    """Why a finished run is not a pass, or an empty string for a pass."""
+    failed_line = FAIL_LINE.search(text)
+    if timed_out:
+        return f"wall-clock time-out after {timeout} s"
+    if code is None:
+        return "simulator could not be started"
+    if code < 0:
+        return f"crashed (signal {-code})"
+    if failed_line:
+        return failed_line.group(0).strip()
+    if code != 0:
+        return f"exit code {code}"
+    if not PASS_LINE.search(text):
+        seen = ANY_PASS_LINE.search(text)
+        if seen:
+            return f"pass line '{seen.group(0).strip()}' is not 'TEST PASSED (N checks)' with N above 0"
+        return "no TEST PASSED line"
+    return ""
+
+
 def run_test(test, root, template, log_dir, timeout):
     log_path = os.path.join(log_dir, f"{test.name}.log")
-    outcome = Outcome(test, False, 0.0, log_path=log_path)
+    outcome = Outcome(test, log_path=log_path)
 
     if test.problem:
         # No log, so that a second test of the same name cannot overwrite one
         outcome.reason = f"{test.origin}: {test.problem}"
         outcome.log_path = ""
         return outcome
-
     if not os.path.isfile(os.path.join(root, test.file_list)):
         outcome.reason = f"file list {test.file_list} is missing ({test.origin})"
-        with open(log_path, "w", encoding="utf-8") as log:
-            log.write(outcome.reason + "\n")
-        return outcome
-
-    if test.random_init and not os.environ.get("SIM_RANDOM_INIT"):
+    elif test.random_init and not os.environ.get("SIM_RANDOM_INIT"):
         outcome.reason = f"random start state asked for, but SIM_RANDOM_INIT is not set ({test.origin})"
+    if outcome.reason:
         with open(log_path, "w", encoding="utf-8") as log:
             log.write(outcome.reason + "\n")
         return outcome
 
     words = expand_template(template, test)
     header = f"# {test.name} ({test.origin})\n# {shlex.join(words)}\n"
-    code, outcome.seconds, outcome.timed_out = run_command(words, root, log_path, timeout, header)
+    code, outcome.seconds, timed_out = run_command(words, root, log_path, timeout, header)
     text = read_log(log_path)
     outcome.targets = TARGET_LINE.findall(text)
-    failed_line = FAIL_LINE.search(text)
-    if failed_line:
-        outcome.verdict = failed_line.group(0).strip()
-
-    if outcome.timed_out:
-        outcome.reason = f"wall-clock time-out after {timeout} s"
-    elif code is None:
-        outcome.reason = "simulator could not be started"
-    elif code < 0:
-        outcome.reason = f"crashed (signal {-code})"
-    elif failed_line:
-        outcome.reason = outcome.verdict
-    elif code != 0:
-        outcome.reason = f"exit code {code}"
-    elif not PASS_LINE.search(text):
-        outcome.reason = "no TEST PASSED line"
-    else:
-        outcome.passed = True
+    outcome.reason = judge(code, timed_out, text, timeout)
+    outcome.passed = not outcome.reason
     return outcome
 
 
@@ -298,49 +262,34 @@ def stop_on_term(signum, frame):
 def main():
     signal.signal(signal.SIGTERM, stop_on_term)
     parser = argparse.ArgumentParser(description="Run the registered tests.")
-    parser.add_argument("--root", default=".", help="repository root (default: .)")
-    parser.add_argument("--lists", nargs="+", default=DEFAULT_LISTS,
-                        help="test list patterns relative to the root")
-    parser.add_argument("--known", default=DEFAULT_KNOWN, help="known-issues list")
     parser.add_argument("--log-dir", default="build/test", help="log folder")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT,
+    parser.add_argument("--timeout", type=int, default=600,
                         help="wall-clock limit of one test, seconds")
     parser.add_argument("--filter", default="", help="run only tests whose name matches")
     parser.add_argument("--sim", default=os.environ.get("SIM_RUN", ""),
                         help="simulator command template (default: $SIM_RUN)")
-    parser.add_argument("--list-only", action="store_true", help="print the tests and stop")
     args = parser.parse_args()
 
-    root = os.path.abspath(args.root)
+    root = os.getcwd()
     log_dir = os.path.join(root, args.log_dir)
     os.makedirs(log_dir, exist_ok=True)
-
-    tests = load_tests(root, args.lists)
-    if args.filter:
-        tests = [test for test in tests if re.search(args.filter, test.name)]
-    known = load_known(root, args.known)
-
-    if args.list_only:
-        for test in tests:
-            print(f"{test.name:<40} {test.origin}")
-        return 0
+    tests = [test for test in load_tests(root) if re.search(args.filter, test.name)]
+    known = read_names(os.path.join(root, KNOWN_ISSUES))
 
     if not tests:
-        matching = f" matching '{args.filter}'" if args.filter else ""
-        print(f"no tests{matching} found in " + " ".join(args.lists))
+        print(f"no tests matching '{args.filter}' found in " + " ".join(DEFAULT_LISTS))
         print("0 passed, 0 failed")
         return 1
-
+    problem = ""
     if not args.sim:
-        print("no simulator command: set SIM_RUN or pass --sim")
+        problem = "no simulator command: set SIM_RUN or pass --sim"
+    elif not all(key in args.sim for key in ("{files}", "{top}", "{seed}")):
+        problem = "simulator command template lacks {files}, {top} or {seed}"
+    if problem:
+        print(problem)
         print(f"0 passed, {len(tests)} failed")
         return 1
-    for placeholder in ("{files}", "{top}", "{seed}"):
-        if placeholder not in args.sim:
-            print(f"simulator command template lacks {placeholder}")
-            print(f"0 passed, {len(tests)} failed")
-            return 1
 
     # Stale logs of removed tests would otherwise feed the target summary
     for stale in glob.glob(os.path.join(log_dir, "*.log")):
@@ -350,12 +299,7 @@ def main():
 
     def report(outcome):
         name = outcome.test.name
-        if outcome.passed:
-            status = "PASS"
-        elif name in known:
-            status = "KNOWN-FAIL"
-        else:
-            status = "FAIL"
+        status = "PASS" if outcome.passed else ("KNOWN-FAIL" if name in known else "FAIL")
         detail = "" if outcome.passed else f"  {outcome.reason}"
         print(f"{status:<10} {name:<44} {outcome.seconds:7.1f} s{detail}", flush=True)
 
@@ -373,17 +317,14 @@ def main():
     with open(os.path.join(log_dir, "targets.txt"), "w", encoding="utf-8") as handle:
         handle.writelines(line + "\n" for line in target_lines)
     if target_lines:
-        print("")
-        print("Measured targets:")
+        print("\nMeasured targets:")
         for line in target_lines:
             print("  " + line)
 
     # Counts
     passed = [outcome for outcome in outcomes if outcome.passed]
-    known_failed = [outcome for outcome in outcomes
-                    if not outcome.passed and outcome.test.name in known]
-    failed = [outcome for outcome in outcomes
-              if not outcome.passed and outcome.test.name not in known]
+    known_failed = [outcome for outcome in outcomes if not outcome.passed and outcome.test.name in known]
+    failed = [outcome for outcome in outcomes if not outcome.passed and outcome.test.name not in known]
     fixed = [outcome for outcome in passed if outcome.test.name in known]
 
     print("")
@@ -394,7 +335,7 @@ def main():
         print(f"known:  {outcome.test.name}: {known[outcome.test.name]}")
     for outcome in fixed:
         print(f"!!! {outcome.test.name} is on the known-issues list but PASSES now: "
-              f"take it off {args.known}")
+              f"take it off {KNOWN_ISSUES}")
     print(f"{len(known_failed)} known failures, {len(fixed)} known issues now passing")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
