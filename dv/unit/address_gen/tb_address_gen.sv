@@ -17,7 +17,8 @@ module address_gen_check
     input  logic i_clk,
     input  logic i_rst_n,
     output logic o_done,
-    output int   o_walks
+    output int   o_walks,
+    output int   o_checks
 );
 
   localparam int PLAN_FULL = 0;
@@ -112,22 +113,26 @@ module address_gen_check
       ) < gap_percent) begin
         @(negedge i_clk);
         if (!valid || addr !== expected[i]) fail({"address moved while stalled: ", name});
+        o_checks++;
       end
       if (!valid) fail($sformatf("valid low at step %0d: %s", i, name));
       if (addr !== expected[i])
         fail($sformatf("step %0d address %h expected %h: %s", i, addr, expected[i], name));
       if (last !== (i == expected.size() - 1))
         fail($sformatf("step %0d last %0b: %s", i, last, name));
+      o_checks += 3;
       advance = 1'b1;
       @(negedge i_clk);
       advance = 1'b0;
     end
     if (valid) fail({"valid after the final address: ", name});
+    o_checks++;
     repeat ($urandom_range(
         2
     )) begin
       @(negedge i_clk);
       if (valid) fail({"walk restarted after its end: ", name});
+      o_checks++;
     end
     o_walks = o_walks + 1;
   endtask
@@ -147,6 +152,7 @@ module address_gen_check
   initial begin
     o_done       = 1'b0;
     o_walks      = 0;
+    o_checks     = 0;
     load         = 1'b0;
     advance      = 1'b0;
     first_sector = '0;
@@ -158,6 +164,7 @@ module address_gen_check
     @(posedge i_rst_n);
     @(negedge i_clk);
     if (valid) fail("valid after reset");
+    o_checks++;
 
     case (PLAN)
       PLAN_FULL: begin
@@ -210,6 +217,7 @@ module tb_address_gen;
   logic              rst_n;
   logic [CHECKS-1:0] done;
   int                walks  [CHECKS];
+  int                checks [CHECKS];
   int                cycles;
 
   initial clk = 1'b0;
@@ -222,10 +230,11 @@ module tb_address_gen;
       .COL_BITS   (2),
       .PLAN       (0)
   ) u_small (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[0]),
-      .o_walks(walks[0])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[0]),
+      .o_walks (walks[0]),
+      .o_checks(checks[0])
   );
 
   address_gen_check #(
@@ -234,10 +243,11 @@ module tb_address_gen;
       .COL_BITS   (1),
       .PLAN       (0)
   ) u_two_bits (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[1]),
-      .o_walks(walks[1])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[1]),
+      .o_walks (walks[1]),
+      .o_checks(checks[1])
   );
 
   // Largest offset field, in the default geometry
@@ -247,10 +257,11 @@ module tb_address_gen;
       .COL_BITS   (4),
       .PLAN       (1)
   ) u_eleven_bits (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[2]),
-      .o_walks(walks[2])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[2]),
+      .o_walks (walks[2]),
+      .o_checks(checks[2])
   );
 
   address_gen_check #(
@@ -259,10 +270,11 @@ module tb_address_gen;
       .COL_BITS   (4),
       .PLAN       (2)
   ) u_default (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[3]),
-      .o_walks(walks[3])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[3]),
+      .o_walks (walks[3]),
+      .o_checks(checks[3])
   );
 
   // LFSR period and reverse for n = 3 .. 10
@@ -273,23 +285,27 @@ module tb_address_gen;
         .COL_BITS   (n / 2),
         .PLAN       (1)
     ) u_check (
-        .i_clk  (clk),
-        .i_rst_n(rst_n),
-        .o_done (done[n+1]),
-        .o_walks(walks[n+1])
+        .i_clk   (clk),
+        .i_rst_n (rst_n),
+        .o_done  (done[n+1]),
+        .o_walks (walks[n+1]),
+        .o_checks(checks[n+1])
     );
   end
 
   initial begin
     int total;
+    int compared;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     wait (&done);
-    total = 0;
+    total    = 0;
+    compared = 0;
     foreach (walks[i]) total += walks[i];
+    foreach (checks[i]) compared += checks[i];
     $display("address_gen: %0d walks checked", total);
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", compared);
     $finish;
   end
 

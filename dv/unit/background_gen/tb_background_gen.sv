@@ -10,7 +10,8 @@ module background_gen_check #(
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
-    output logic o_done
+    output logic o_done,
+    output int   o_checks
 );
 
   logic [      3:0] index;
@@ -52,8 +53,9 @@ module background_gen_check #(
     logic [WIDTH-1:0] seen      [16];
     int               count;
     bit               separated;
-    o_done = 1'b0;
-    index  = '0;
+    o_done   = 1'b0;
+    o_checks = 0;
+    index    = '0;
     invert = 1'b0;
     count  = pattern_count();
     @(posedge i_rst_n);
@@ -66,6 +68,8 @@ module background_gen_check #(
         invert = 1'(inverse);
         @(posedge i_clk);
         if (index_valid !== (k < count)) fail($sformatf("index %0d valid %0b", k, index_valid));
+        o_checks++;
+        if (k < count) o_checks++;
         if (k < count && pattern !== model(k, 1'(inverse)))
           fail($sformatf(
                "index %0d invert %0d pattern %h expected %h",
@@ -78,6 +82,7 @@ module background_gen_check #(
                ));
         if (inverse == 0) seen[k] = pattern;
         else if (k < count && pattern !== ~seen[k]) fail($sformatf("index %0d inverse", k));
+        if (inverse == 1 && k < count) o_checks++;
       end
     end
 
@@ -89,6 +94,7 @@ module background_gen_check #(
           if (seen[k][a] != seen[k][b]) separated = 1'b1;
         end
         if (!separated) fail($sformatf("bits %0d and %0d never differ", a, b));
+        o_checks++;
       end
     end
 
@@ -108,6 +114,7 @@ module tb_background_gen;
   logic                   clk;
   logic                   rst_n;
   logic [WIDTH_COUNT-1:0] done;
+  int                     checks [WIDTH_COUNT];
   int                     cycles;
 
   initial clk = 1'b0;
@@ -116,59 +123,69 @@ module tb_background_gen;
   background_gen_check #(
       .WIDTH(72)
   ) u_width_72 (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[0])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[0]),
+      .o_checks(checks[0])
   );
   background_gen_check #(
       .WIDTH(5)
   ) u_width_5 (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[1])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[1]),
+      .o_checks(checks[1])
   );
   background_gen_check #(
       .WIDTH(13)
   ) u_width_13 (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[2])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[2]),
+      .o_checks(checks[2])
   );
   background_gen_check #(
       .WIDTH(8)
   ) u_width_8 (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[3])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[3]),
+      .o_checks(checks[3])
   );
   background_gen_check #(
       .WIDTH(2)
   ) u_width_2 (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[4])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[4]),
+      .o_checks(checks[4])
   );
   background_gen_check #(
       .WIDTH(64)
   ) u_width_64 (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[5])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[5]),
+      .o_checks(checks[5])
   );
   background_gen_check #(
       .WIDTH(1)
   ) u_width_1 (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .o_done (done[6])
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[6]),
+      .o_checks(checks[6])
   );
 
   initial begin
+    int compared;
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     wait (&done);
-    $display("TEST PASSED");
+    compared = 0;
+    foreach (checks[i]) compared += checks[i];
+    $display("TEST PASSED (%0d checks)", compared);
     $finish;
   end
 

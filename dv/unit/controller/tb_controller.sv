@@ -218,12 +218,16 @@ module tb_controller;
     $fatal(1, "TEST FAILED: %s", reason);
   endtask
 
+  int checks = 0;
+
   task automatic check(input logic condition, input string what);
+    checks++;
     if (!condition) fail_test(what);
   endtask
 
   task automatic check_word(input logic [35:0] seen, input logic [35:0] expected,
                             input string what);
+    checks++;
     if (seen !== expected) begin
       fail_test($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
     end
@@ -269,6 +273,7 @@ module tb_controller;
                         input logic [31:0] wdata, output logic [31:0] rdata);
     logic rsp_error;
     sys(cmd, wrapper, addr, wdata, rdata, rsp_error);
+    checks++;
     if (rsp_error) fail_test($sformatf("command %0d wrapper %0d refused", cmd, wrapper));
   endtask
 
@@ -277,6 +282,7 @@ module tb_controller;
     logic [31:0] rdata;
     logic        rsp_error;
     sys(cmd, wrapper, addr, wdata, rdata, rsp_error);
+    checks++;
     if (!rsp_error) fail_test($sformatf("command %0d wrapper %0d not refused", cmd, wrapper));
   endtask
 
@@ -406,6 +412,7 @@ module tb_controller;
   endtask
 
   task automatic expect_quiet(input string what);
+    checks++;
     if (u_links.log_count != log_read) begin
       fail_test($sformatf("%s: %0d unexpected link requests", what, u_links.log_count - log_read));
     end
@@ -933,7 +940,7 @@ module tb_controller;
     wait_cycles(5);
     check(accepted == responses, "responses missing");
     check(u_links.overlap_count == 0, "link reset overlapped a request");
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 

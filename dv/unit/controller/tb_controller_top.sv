@@ -162,12 +162,16 @@ module tb_controller_top;
     $fatal(1, "TEST FAILED: %s", reason);
   endtask
 
+  int checks = 0;
+
   task automatic check(input logic condition, input string what);
+    checks++;
     if (!condition) fail_test(what);
   endtask
 
   task automatic check_word(input logic [31:0] seen, input logic [31:0] expected,
                             input string what);
+    checks++;
     if (seen !== expected) begin
       fail_test($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
     end
@@ -207,6 +211,7 @@ module tb_controller_top;
                         input logic [31:0] wdata, output logic [31:0] rdata);
     logic rsp_error;
     sys(cmd, wrapper, addr, wdata, rdata, rsp_error);
+    checks++;
     if (rsp_error) fail_test($sformatf("command %0d wrapper %0d refused", cmd, wrapper));
   endtask
 
@@ -501,7 +506,7 @@ module tb_controller_top;
       default:      fail_test({"unknown test ", test_name});
     endcase
 
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 

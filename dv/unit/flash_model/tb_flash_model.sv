@@ -1071,8 +1071,7 @@ module tb_flash_model;
     step(5);
     for (int m = 0; m < MACROS; m++)
     expect_int($sformatf("macro %0d protocol errors", m), cells[m].protocol_errors, 0);
-    $display("%0d checks", checks);
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 

@@ -17,7 +17,8 @@ module decoder_env
 ) (
     input  logic i_clk,
     input  logic i_go,
-    output logic o_done
+    output logic o_done,
+    output int   o_checks
 );
 
   localparam int OFFSET_BITS = ROW_BITS + COL_BITS;
@@ -342,6 +343,7 @@ module decoder_env
     name = $sformatf("element %h start %h size %0d macro %0d", e, s_addr, s_size, m);
     if (received.size() != 0) fail({"op before start: ", name});
     if (busy) fail({"busy before start: ", name});
+    o_checks += 2;
 
     element    = e;
     start_addr = s_addr;
@@ -382,6 +384,7 @@ module decoder_env
       if (op_valid) fail({"op after the end: ", name});
     end
     if (busy) fail({"busy after the end: ", name});
+    o_checks += 5;
 
     if (!interrupted || end_received()) begin
       if (received.size() != expected.size())
@@ -394,7 +397,9 @@ module decoder_env
            name
            ));
     end
+    o_checks++;
     foreach (received[i]) begin
+      o_checks++;
       if (!same_op(received[i], expected[i]))
         fail($sformatf(
              "op %0d is {%s}, expected {%s}: %s", i, show(received[i]), show(expected[i]), name));
@@ -427,6 +432,7 @@ module decoder_env
                              input macro_t m, input spare_maps_t spare, input end_code_e want);
     end_code_e code;
     run_element(e, s_addr, s_size, m, spare, INTERRUPT_NONE, 0, -1, code);
+    o_checks++;
     if (code != want) fail($sformatf("end code %s, the test expects %s", code.name(), want.name()));
   endtask
 
@@ -435,6 +441,7 @@ module decoder_env
     repeat (cycles) begin
       @(negedge i_clk);
       if (op_valid || busy) fail("op valid or busy in reset");
+      o_checks++;
     end
     rst_n = 1'b1;
     model_reset();
@@ -586,6 +593,7 @@ module decoder_env
     expect_code(make_element('{3}, 0, 0, 0, 0, 0, 0), base, 2, 0, ALL_SPARE, END_OK);
     run_element(make_element('{1, 2}, 0, 1, 0, 0, 0, 0), base, 2, 0, ALL_SPARE, INTERRUPT_ABORT, 30,
                 -1, code);
+    o_checks++;
     if (code != END_ABORTED) fail("abort did not end the element");
     expect_code(make_element('{2}, 0, 1, 0, 0, 0, 0), base, 2, 0, ALL_SPARE, END_ZERO_TO_ONE);
     expect_code(make_element('{3}, 0, 0, 0, 0, 0, 0), base, 2, 0, ALL_SPARE, END_OK);
@@ -673,6 +681,7 @@ module decoder_env
           while (1) begin
             if (pop_cycles.size() == 0) break;
             ops = pop_cycles.size();
+            o_checks++;
             if (pop_cycles[ops-1] - pop_cycles[0] != ops - 1)
               fail($sformatf("%0d ops took %0d cycles", ops, pop_cycles[ops-1] - pop_cycles[0] + 1
                    ));
@@ -681,6 +690,7 @@ module decoder_env
           end
         end
       join
+      o_checks++;
       if (code != END_OK) fail("throughput element refused");
       $display("throughput: %0d ops, one per cycle", ops);
     end
@@ -706,6 +716,7 @@ module decoder_env
       repeat (4) begin
         @(negedge i_clk);
         if (op_valid || busy) fail("op after reset");
+        o_checks++;
       end
       expect_code(make_element('{2}, 1, 3, 0, 2, 0, 0), '0, SECTORS, 0, ALL_SPARE, END_ZERO_TO_ONE);
     end
@@ -822,6 +833,7 @@ module decoder_env
     int    elements;
     string test_name;
     o_done        = 1'b0;
+    o_checks      = 0;
     rst_n         = 1'b0;
     start         = 1'b0;
     element       = '0;
@@ -881,6 +893,8 @@ module tb_march_decoder;
   logic   wide_go;
   logic   small_done;
   logic   wide_done;
+  int     small_checks;
+  int     wide_checks;
   longint cycles;
 
   initial clk = 1'b0;
@@ -893,9 +907,10 @@ module tb_march_decoder;
       .COL_BITS   (2),
       .QUEUE_DEPTH(4)
   ) u_small (
-      .i_clk (clk),
-      .i_go  (small_go),
-      .o_done(small_done)
+      .i_clk   (clk),
+      .i_go    (small_go),
+      .o_done  (small_done),
+      .o_checks(small_checks)
   );
 
   decoder_env #(
@@ -905,9 +920,10 @@ module tb_march_decoder;
       .COL_BITS   (4),
       .QUEUE_DEPTH(2)
   ) u_wide (
-      .i_clk (clk),
-      .i_go  (wide_go),
-      .o_done(wide_done)
+      .i_clk   (clk),
+      .i_go    (wide_go),
+      .o_done  (wide_done),
+      .o_checks(wide_checks)
   );
 
   initial begin
@@ -922,7 +938,7 @@ module tb_march_decoder;
       small_go = 1'b1;
       wait (small_done);
     end
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", small_checks + wide_checks);
     $finish;
   end
 

@@ -285,6 +285,7 @@ module tb_result_diag;
   endtask
 
   task automatic expect_value(string what, longint actual, longint expected);
+    checks++;
     if (actual != expected)
       test_failed($sformatf("%s is %0d, expected %0d", what, actual, expected));
   endtask
@@ -364,6 +365,7 @@ module tb_result_diag;
       // The data words must belong to the record of the last ERR_ADDR read
       if (phase == 0) err_address = read_data;
       if (phase == 1 && err_address[31]) begin
+        checks++;
         if (read_data[ADDR_W-1:0] !== err_address[ADDR_W-1:0])
           test_failed($sformatf("ERR_DATA0 %h does not match ERR_ADDR %h", read_data, err_address));
         err_reads++;
@@ -683,8 +685,7 @@ module tb_result_diag;
     endcase
 
     model.report();
-    $display("checked %0d cycles", checks);
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 

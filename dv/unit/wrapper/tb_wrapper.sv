@@ -248,6 +248,7 @@ module tb_wrapper;
       @(negedge clk);
       cycles++;
     end
+    checks++;
     if (!finish) fail("element did not finish");
     @(negedge clk);
   endtask
@@ -564,6 +565,7 @@ module tb_wrapper;
     reg_write_word(REG_CONTROL, 32'h02, 1'b0);
     wait_finish();
     check_reg(REG_STATUS, status_word(1, 0, 0, 0, 0, 1, 0, END_ABORTED, 0));
+    checks++;
     if (read_starts > 6) fail($sformatf("%0d reads after an abort at the second", read_starts));
     element = make_element(1, OP_PROGRAM, OP_READ0, OP_READ0, 1, 1'b0, 8'h52);
     load_element(element, 1'b0);
@@ -630,6 +632,7 @@ module tb_wrapper;
     reg_write = 1'b0;
     wait_finish();
     check_reg(REG_STATUS, status_word(1, 0, 0, 0, 0, 1, 0, END_ABORTED, 0));
+    checks++;
     if (read_starts > 2)
       fail($sformatf("%0d reads after an abort in the start cycle", read_starts));
 
@@ -678,12 +681,11 @@ module tb_wrapper;
 
     repeat (10) @(negedge clk);
     expect_value("flash protocol errors", 72'(protocol_errors), 72'd0);
-    $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0) begin
-      $display("TEST FAILED: %0d mismatches", errors);
+      $display("TEST FAILED: %0d mismatches in %0d checks", errors, checks);
       $fatal(1, "TEST FAILED: %0d mismatches", errors);
     end
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 

@@ -1035,8 +1035,7 @@ module tb_wrapper_serial;
     endcase
 
     wait_cycles(4);
-    $display("%0d checks", checks);
-    $display("TEST PASSED");
+    $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
 
