@@ -71,34 +71,30 @@ help:
 # -----------------------------------------------------------------------------
 # Lint and elaboration per shipped build
 # -----------------------------------------------------------------------------
-# $(1) build name, $(2) file list, $(3) top module, $(4) required or optional.
-# A missing optional build is reported and skipped, a missing required one fails.
+# Both builds are shipped, so a missing file list fails every target that
+# reads it instead of skipping the build.
+$(SHARED_F) $(DEDICATED_F):
+	@echo "file list $@ of a shipped build is missing" >&2
+	@exit 1
+
+# $(1) build name, $(2) file list, $(3) top module
 define SHIPPED_BUILD
 .PHONY: lint-$(1) elab-$(1)
-ifneq ($(wildcard $(2)),)
-lint-$(1):
+lint-$(1): $(2)
 	@echo "lint: $(1) build, top $(3)"
 	$$(call LINT_VERILATOR,$(3),$(2),$(LINT_WAIVERS))
 	$$(call LINT_SLANG,$(3),$(2))
 	@echo "lint: $(1) build clean"
 
-elab-$(1):
+elab-$(1): $(2)
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: $(1) build, top $(3)"
 	@$$(call ELAB_CHECK,$(3),$(2),$(BUILD_DIR)/elab/$(1).log)
 	@echo "elab: $(1) build clean"
-else ifeq ($(4),required)
-lint-$(1) elab-$(1):
-	@echo "$$@: file list $(2) of the $(1) build is missing" >&2
-	@exit 1
-else
-lint-$(1) elab-$(1):
-	@echo "$$@: the $(1) build is not present ($(2) missing), skipped"
-endif
 endef
 
-$(eval $(call SHIPPED_BUILD,shared,$(SHARED_F),$(SHARED_TOP),required))
-$(eval $(call SHIPPED_BUILD,dedicated,$(DEDICATED_F),$(DEDICATED_TOP),optional))
+$(eval $(call SHIPPED_BUILD,shared,$(SHARED_F),$(SHARED_TOP)))
+$(eval $(call SHIPPED_BUILD,dedicated,$(DEDICATED_F),$(DEDICATED_TOP)))
 
 lint: lint-shared lint-dedicated
 
