@@ -32,9 +32,8 @@ SYNTH_TIE_LOW  := sg13g2_tielo L_LO
 # -----------------------------------------------------------------------------
 # Synthesis of one build
 # -----------------------------------------------------------------------------
-# $(1) build name, $(2) variable of its file list, $(3) variable of its top,
-# $(4) required or optional. The file lists are looked up when the target
-# runs, so a build that appears later is picked up without a change here.
+# $(1) build name, $(2) variable of its file list, $(3) variable of its top.
+# Both builds are shipped, so a missing file list fails the target.
 # A constraint line that synthesis could not run fails the build, because
 # synthesis only warns about it (SDC-nnn). The slack of the layout estimate
 # is read from the FLOW-040 note, because the estimate report of a design
@@ -44,10 +43,7 @@ define SYNTH_BUILD
 synth-$(1):
 	@files='$$($(2))'; top='$$($(3))'; out='$$(SYNTH_DIR)/'"$$$$top"; \
 	if [ ! -f "$$$$files" ]; then \
-	  if [ '$(4)' = required ]; then \
-	    echo "synth: file list $$$$files of the $(1) build is missing" >&2; exit 1; \
-	  fi; \
-	  echo "synth: the $(1) build is not present ($$$$files missing), skipped"; exit 0; \
+	  echo "synth: file list $$$$files of the $(1) build is missing" >&2; exit 1; \
 	fi; \
 	rm -rf "$$$$out"; mkdir -p "$$$$out"; \
 	echo "synth: $(1) build, top $$$$top, $$(SYNTH_CORNER) corner"; \
@@ -76,8 +72,8 @@ synth-$(1):
 	  --milliseconds $$$$(( (end - start) / 1000000 )) --output "$$$$out/summary.txt"
 endef
 
-$(eval $(call SYNTH_BUILD,shared,SHARED_F,SHARED_TOP,required))
-$(eval $(call SYNTH_BUILD,dedicated,DEDICATED_F,DEDICATED_TOP,optional))
+$(eval $(call SYNTH_BUILD,shared,SHARED_F,SHARED_TOP))
+$(eval $(call SYNTH_BUILD,dedicated,DEDICATED_F,DEDICATED_TOP))
 
 .PHONY: synth
 synth: synth-shared synth-dedicated
