@@ -9,7 +9,8 @@
 # {data}, {plusargs}, {output} and {inputs}. Testbench warnings do not stop a
 # build, because the RTL is linted on its own by make lint. User coverage
 # counts the cover statements of the testbenches, which the cover point list
-# names by label.
+# names by label. The time unit is set as in the simulator of record, because
+# Verilator's own default of 1 ps makes every logged time 1,000 times shorter.
 COVERAGE_LIMIT   ?= 90
 COVERAGE_TIMEOUT ?= 900
 
@@ -20,7 +21,7 @@ COVERAGE_OPT     ?= -O0
 COVERAGE_OPT_FOR ?= tb_campaign=-O1 tb_dedicated_campaign=-O1 tb_dedicated_top=-O1 \
                     tb_controller_top=-O1 tb_result_diag=-O1
 
-COVERAGE_BUILD := verilator --binary --timing --assert --coverage-line --coverage-user \
+COVERAGE_BUILD := verilator --binary --timing --timescale 1ns/1ps --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS "OPT_FAST={opt} OPT_SLOW={opt} OPT_GLOBAL={opt}" \
   -f {files} --top-module {top} --Mdir {dir} -j {jobs} -o sim
