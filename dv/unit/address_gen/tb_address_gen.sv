@@ -300,6 +300,9 @@ module tb_address_gen;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     wait (&done);
+    // Sum the counts one edge after the last done, because a count and done
+    // set in one time step reach this block in either order.
+    @(posedge clk);
     total    = 0;
     compared = 0;
     foreach (walks[i]) total += walks[i];

@@ -183,6 +183,9 @@ module tb_background_gen;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     wait (&done);
+    // Sum the counts one edge after the last done, because a count and done
+    // set in one time step reach this block in either order.
+    @(posedge clk);
     compared = 0;
     foreach (checks[i]) compared += checks[i];
     $display("TEST PASSED (%0d checks)", compared);

@@ -938,6 +938,9 @@ module tb_march_decoder;
       small_go = 1'b1;
       wait (small_done);
     end
+    // Sum the counts one edge after the last done, because a count and done
+    // set in one time step reach this block in either order.
+    @(posedge clk);
     $display("TEST PASSED (%0d checks)", small_checks + wide_checks);
     $finish;
   end
