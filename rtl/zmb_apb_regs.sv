@@ -82,9 +82,8 @@ module zmb_apb_regs
   assign setup_wrapper = i_paddr[11:9] == '0 && setup_word <= WORD_WRAPPER_LAST;
 
   // The transfer is registered in its setup phase, so the access phase decodes
-  // and writes from flops. These flops have no reset, because a setup phase in
-  // the last reset cycle still leads to a valid access phase, and every use is
-  // gated by PSEL and PENABLE.
+  // and writes from flops. These flops have no reset, because every use is
+  // gated by PSEL, PENABLE and setup_valid_r.
   logic [WORD_W-1:0] word_r;
   logic              page_zero_r;
   logic              write_r;
@@ -99,6 +98,16 @@ module zmb_apb_regs
       full_strobe_r <= i_pstrb == 4'hF;
       wdata_r       <= i_pwdata;
     end
+  end
+
+  // Loaded in every cycle, reset cycles included. An access phase whose setup
+  // phase met reset finds it low and is refused like one that meets reset, so
+  // a master that was not reset never gets OKAY for a transfer the block did
+  // not take.
+  logic setup_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    setup_valid_r <= setup_phase & i_rst_n;
   end
 
   // ---------------------------------------------------------------------------
@@ -140,7 +149,7 @@ module zmb_apb_regs
   logic spare_write;
   logic write_unmapped;
 
-  assign write_cycle    = access_phase & write_r & i_rst_n & full_strobe;
+  assign write_cycle    = access_phase & setup_valid_r & write_r & i_rst_n & full_strobe;
   assign spare_locked   = i_locked && i_macro == spare_macro;
   assign spare_write    = write_cycle & is_spare & ~spare_locked;
   assign write_unmapped = ~(is_wrapper | is_stage | is_command | is_irq_enable | is_spare);
@@ -150,7 +159,7 @@ module zmb_apb_regs
   // ---------------------------------------------------------------------------
   element_t stage_r;
 
-  assign o_reg_read      = setup_phase & ~i_pwrite & setup_wrapper;
+  assign o_reg_read      = setup_phase & ~i_pwrite & setup_wrapper & i_rst_n;
   assign o_reg_read_addr = reg_addr_t'(setup_word);
   assign o_reg_write     = write_cycle & is_wrapper;
   assign o_reg_addr      = reg_addr_t'(word);
@@ -229,14 +238,13 @@ module zmb_apb_regs
   end
 
   // PRDATA comes from flops alone. It keeps the last register read until the
-  // next setup phase, and reads 0 after a write or a reset.
+  // next setup phase, and reads 0 after a write, a reset or a setup phase in
+  // reset.
   logic read_r;
 
   always_ff @(posedge i_clk) begin
-    if (setup_phase) begin
-      read_r <= ~i_pwrite;
-    end else if (!i_rst_n) begin
-      read_r <= 1'b0;
+    if (setup_phase || !i_rst_n) begin
+      read_r <= ~i_pwrite & i_rst_n;
     end
   end
 
@@ -267,7 +275,7 @@ module zmb_apb_regs
   // The error during reset is combinational so that an access phase meeting the
   // reset never completes OKAY
   assign o_pready = 1'b1;
-  assign o_pslverr = access_phase & (~i_rst_n | (write_r & write_error));
+  assign o_pslverr = access_phase & (~i_rst_n | ~setup_valid_r | (write_r & write_error));
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -287,8 +295,17 @@ module zmb_apb_regs
   else $error("wrapper write longer than one cycle");
 
   no_write_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_reg_write && !o_wir_write)
-  else $error("write issued during reset");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_reg_write && !o_wir_write && !o_reg_read)
+  else $error("wrapper access issued during reset");
+
+  reset_setup_refused :
+  assert property (@(posedge i_clk) setup_phase && !i_rst_n |=> !access_phase || o_pslverr
+                   && !write_cycle && !o_reg_write && !o_wir_write && o_prdata == '0)
+  else $error("access phase after a setup phase in reset was not refused");
+
+  reset_access_refused :
+  assert property (@(posedge i_clk) access_phase && !i_rst_n |-> o_pslverr && !write_cycle)
+  else $error("access phase in reset completed without PSLVERR");
 
   wrapper_refusal_agrees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

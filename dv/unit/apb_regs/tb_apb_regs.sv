@@ -135,6 +135,10 @@ module tb_apb_regs;
   int          errors;
   int          checks;
 
+  // Lock level applied at the access phase of the next transfer, when set
+  logic        lock_flip_pending;
+  logic        lock_in_access;
+
   task automatic model_reset();
     model_stage      = '0;
     model_irq_enable = '0;
@@ -185,7 +189,8 @@ module tb_apb_regs;
   // Inputs change at the falling edge, outputs are checked just before the
   // rising edge that ends the phase, and the task returns one step after that
   // edge so that callers never race the flops. The reset levels apply to the
-  // setup and the access cycle.
+  // setup and the access cycle. A setup phase in reset refuses the transfer,
+  // and the lock seen in the access phase decides a refusal.
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
                           input logic [3:0] strobe, input logic reset_in_setup,
                           input logic reset_in_access, input logic back_to_back);
@@ -222,7 +227,7 @@ module tb_apb_regs;
     pprot   = 3'($urandom);
     #4;
     reads_before = wrapper_reads;
-    expect_value("setup read pulse", 64'(reg_read), 64'(!write && is_wrapper));
+    expect_value("setup read pulse", 64'(reg_read), 64'(!write && is_wrapper && !reset_in_setup));
     expect_value("setup write pulse", 64'(reg_write), 64'd0);
     expect_value("setup WIR write", 64'(wir_write), 64'd0);
     if (reg_read) expect_value("setup read address", 64'(reg_read_addr), 64'(word));
@@ -233,6 +238,10 @@ module tb_apb_regs;
     @(negedge clk);
     rst_n   = ~reset_in_access;
     penable = 1'b1;
+    if (lock_flip_pending) begin
+      locked            = lock_in_access;
+      lock_flip_pending = 1'b0;
+    end
     #4;
 
     expected_rdata = '0;
@@ -246,11 +255,12 @@ module tb_apb_regs;
                                                      : model_spare[spare_index][31:0];
     end
 
-    expected_reg_write = write && !reset_in_access && strobe == 4'hF && is_wrapper;
-    expected_wir_write = write && !reset_in_access && strobe == 4'hF && page_zero
-                      && word == 7'h31 && data[0];
+    expected_reg_write = write && !reset_in_setup && !reset_in_access && strobe == 4'hF
+                      && is_wrapper;
+    expected_wir_write = write && !reset_in_setup && !reset_in_access && strobe == 4'hF
+                      && page_zero && word == 7'h31 && data[0];
 
-    if (reset_in_access) expected_error = 1'b1;
+    if (reset_in_setup || reset_in_access) expected_error = 1'b1;
     else if (!write) expected_error = 1'b0;
     else if (strobe != 4'hF) expected_error = 1'b1;
     else if (is_wrapper) expected_error = wrapper_refusal(reg_addr_t'(word), locked);
@@ -264,7 +274,7 @@ module tb_apb_regs;
     expect_value("access read pulse", 64'(reg_read), 64'd0);
     expect_value("access write pulse", 64'(reg_write), 64'(expected_reg_write));
     expect_value("access WIR write", 64'(wir_write), 64'(expected_wir_write));
-    if (!write && !reset_in_access) begin
+    if (!write && !reset_in_setup && !reset_in_access) begin
       expect_value($sformatf("PRDATA word 0x%0h page %0d", word, address[11:9]), prdata,
                    expected_rdata);
     end
@@ -360,6 +370,8 @@ module tb_apb_regs;
     wrapper_reads  = 0;
     wrapper_writes = 0;
     wir_loads      = 0;
+    lock_flip_pending = 1'b0;
+    lock_in_access = 1'b0;
     locked         = 1'b0;
     finish         = 1'b0;
     error          = 1'b0;
@@ -469,6 +481,64 @@ module tb_apb_regs;
     transfer(1'b0, {3'd0, 7'h07, 2'd0}, 32'h0, 4'h0, 1'b0, 1'b0, 1'b1);
     read_word(7'h32);
 
+    // Setup phase in a one-cycle reset, access phase after it: every kind of
+    // write is refused without effect, and a wrapper read is never issued
+    write_word(7'h30, 32'h0000_00A5);
+    write_word(7'h32, 32'h0000_0005);
+    write_word(7'h38, 32'h0000_0F0F);
+    transfer(1'b1, {3'd0, 7'h38, 2'd0}, 32'h1111_1111, 4'hF, 1'b1, 1'b0, 1'b0);
+    transfer(1'b1, {3'd0, 7'h30, 2'd0}, 32'h2222_2222, 4'hF, 1'b1, 1'b0, 1'b0);
+    transfer(1'b1, {3'd0, 7'h32, 2'd0}, 32'h0000_0007, 4'hF, 1'b1, 1'b0, 1'b0);
+    value = 32'(wrapper_writes);
+    transfer(1'b1, {3'd0, 7'h01, 2'd0}, 32'h0000_0002, 4'hF, 1'b1, 1'b0, 1'b0);
+    transfer(1'b1, {3'd0, 7'h10, 2'd0}, 32'h0000_0002, 4'hF, 1'b1, 1'b0, 1'b0);
+    expect_value("wrapper writes after setup in reset", 64'(wrapper_writes), 64'(value));
+    write_word(7'h30, 32'h0000_0777);
+    value = 32'(wir_loads);
+    transfer(1'b1, {3'd0, 7'h31, 2'd0}, 32'h0000_0001, 4'hF, 1'b1, 1'b0, 1'b0);
+    expect_value("WIR loads after setup in reset", 64'(wir_loads), 64'(value));
+    value = 32'(wrapper_reads);
+    transfer(1'b0, {3'd0, 7'h11, 2'd0}, 32'h0, 4'h0, 1'b1, 1'b0, 1'b0);
+    transfer(1'b0, {3'd0, 7'h12, 2'd0}, 32'h0, 4'h0, 1'b1, 1'b0, 1'b1);
+    expect_value("wrapper reads after setup in reset", 64'(wrapper_reads), 64'(value));
+    read_word(7'h30);
+    read_word(7'h32);
+    read_word(7'h38);
+
+    // Access phase in reset: NEW_COMMAND and a configuration write do nothing
+    write_word(7'h30, 32'h0000_0123);
+    value = 32'(wir_loads);
+    transfer(1'b1, {3'd0, 7'h31, 2'd0}, 32'h0000_0001, 4'hF, 1'b0, 1'b1, 1'b0);
+    expect_value("WIR loads after access in reset", 64'(wir_loads), 64'(value));
+    value = 32'(wrapper_writes);
+    transfer(1'b1, {3'd0, 7'h00, 2'd0}, 32'h0000_0040, 4'hF, 1'b0, 1'b1, 1'b0);
+    expect_value("wrapper writes after access in reset", 64'(wrapper_writes), 64'(value));
+    transfer(1'b1, {3'd0, 7'h3A, 2'd0}, 32'h0000_3333, 4'hF, 1'b0, 1'b1, 1'b1);
+    read_word(7'h3A);
+    read_word(7'h30);
+
+    // Lock changing between the setup and the access phase: the access phase
+    // decides, and PSLVERR, the refused flag and the effect agree
+    macro = 2'd0;
+    write_word(7'h30, 32'h0000_0F00);
+    for (int unlock = 0; unlock < 2; unlock++) begin
+      for (int w = 0; w < 4; w++) begin
+        logic [6:0] target;
+        target = (w == 0) ? 7'h01 : (w == 1) ? 7'h31 : (w == 2) ? 7'h38 : 7'h39;
+        locked            = unlock[0];
+        lock_in_access    = ~unlock[0];
+        lock_flip_pending = 1'b1;
+        value             = 32'(wir_loads);
+        write_word(target, 32'(2 * w + 1));
+        if (target == 7'h31) begin
+          expect_value("WIR loads with the lock changed in the access phase", 64'(wir_loads),
+                       64'(value + 32'(!lock_in_access)));
+        end
+      end
+    end
+    locked = 1'b0;
+    for (int w = 'h38; w <= 'h39; w++) read_word(7'(w));
+
     // Random traffic with lock, refusals, status and resets in mid-transfer
     for (int n = 0; n < RANDOM_TRANSFERS; n++) begin
       logic       write;
@@ -480,6 +550,10 @@ module tb_apb_regs;
       reset_setup    = $urandom_range(60) == 0;
       reset_access   = $urandom_range(60) == 0;
       if ($urandom_range(7) == 0) locked = ~locked;
+      if ($urandom_range(9) == 0) begin
+        lock_in_access    = ~locked;
+        lock_flip_pending = 1'b1;
+      end
       if ($urandom_range(7) == 0) macro = 2'($urandom);
       {finish, error, halted} = 3'($urandom);
       value = $urandom;
