@@ -541,16 +541,32 @@ A read is taken from the register in the setup phase and returned in the
 access phase. A write takes effect in the access phase. Address, write,
 strobes and write data are sampled in the setup phase, so the master must hold
 them through the access phase as APB4 requires. PSLVERR is raised,
-and the write has no effect, in the cases below.
+and the transfer has no effect, in the cases below.
 
 * A configuration write while the WIR is locked (sets refused).
 * NEW_COMMAND while the WIR is locked (sets refused).
 * A spare map write for the macro the locked WIR is working on.
 * A write with PSTRB other than 4'hF.
 * A write to a read-only or unmapped address, or with PADDR[11:9] not zero.
-* Any access whose access phase meets reset (``i_rst_n`` low).
+* Any transfer whose setup phase or access phase meets reset (``i_rst_n``
+  low).
 
-Reads of unmapped addresses return 0 without error.
+The bus master need not be reset with the block, so a transfer can straddle
+either edge of the reset. PSLVERR follows ``i_rst_n`` in the same cycle, as
+HRESP does, so an access phase that meets reset, the last reset cycle
+included, ends with PSLVERR. A transfer whose setup phase met reset is
+refused even when its access phase comes after the reset, and its read is
+never issued to the wrapper. The first transfer accepted after a reset is one
+whose setup phase is in the first cycle with ``i_rst_n`` high or later.
+
+The lock that decides a refusal is the one of the access phase. A
+configuration write, NEW_COMMAND or spare map write whose setup phase sees
+the WIR locked and whose access phase sees it unlocked is accepted, and in the
+reverse case it is refused. PSLVERR, the refused flag and the effect always
+agree.
+
+Reads of unmapped addresses return 0 without error. PRDATA carries no data
+in an access phase with PSLVERR high.
 
 7.4 Macro selection
 -------------------
@@ -669,7 +685,8 @@ data and margin unknown after it ends.
 
 No port accepts a transfer while the logic behind it is in reset. An AHB
 transfer whose address or data phase meets the reset ends with the ERROR
-response, never OKAY. An APB access during reset completes with PSLVERR.
+response, never OKAY. An APB transfer whose setup or access phase meets the
+reset completes with PSLVERR and has no effect (section 7.3).
 
 10 Meeting rules
 ================
@@ -677,30 +694,48 @@ response, never OKAY. An APB access during reset completes with PSLVERR.
 Where two requests meet on one resource in the same cycle, the outcome is
 defined in the table below.
 
-=============================================== ==============================================
-Requests in one cycle                           Outcome
-=============================================== ==============================================
-WIR load while locked                           Ignored, refused flag set, PSLVERR
-Configuration write while locked                Ignored, refused flag set, PSLVERR
-Fail log push and pop                           Both happen. When full, the pop frees the slot
-                                                and the push is logged, not counted. When
-                                                empty, the pop does nothing.
-Fail log clear and push                         Clear first, the push is kept
-Fail log clear, pop and push                    Clear first, the pop finds the log empty,
-                                                the push is kept
-Fail and continue (or a new element)            The fail wins, so halted and error are set
-Histogram clear and increment                   Clear first, the increment is kept
-ERR_ADDR read while a fail updates ERR          The read and the snapshot take the values
-                                                before the update
-Functional read to a macro in the cycle its     The pulse ends normally, the read is issued
-pulse ends                                      once busy is low
-Abort while the functional port holds a         Takes effect when the port releases the macro
-suspended erase
-Continue or abort while the WIR is unlocked     Ignored
-Spare map write for the macro under test        Refused with PSLVERR
-Refusal and clear refused                       The refusal wins, the flag stays set
-Transfer meeting reset                          AHB ERROR, APB PSLVERR
-=============================================== ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests in one cycle
+     - Outcome
+   * - WIR load while locked
+     - Ignored, refused flag set, PSLVERR
+   * - Configuration write while locked
+     - Ignored, refused flag set, PSLVERR
+   * - Fail log push and pop
+     - Both happen. When full, the pop frees the slot and the push is logged,
+       not counted. When empty, the pop does nothing.
+   * - Fail log clear and push
+     - Clear first, the push is kept
+   * - Fail log clear, pop and push
+     - Clear first, the pop finds the log empty, the push is kept
+   * - Fail and continue (or a new element)
+     - The fail wins, so halted and error are set
+   * - Histogram clear and increment
+     - Clear first, the increment is kept
+   * - ERR_ADDR read while a fail updates ERR
+     - The read and the snapshot take the values before the update
+   * - Read of a LOG register, STATUS or OVERFLOW while a fail is pushed
+     - The read takes the log head, log count and overflow before the push of
+       the cycle in which it is taken (the APB setup phase, or the capture of
+       a link read)
+   * - Functional read to a macro in the cycle its pulse ends
+     - The pulse ends normally, the read is issued once busy is low
+   * - Abort while the functional port holds a suspended erase
+     - Takes effect when the port releases the macro
+   * - Continue or abort while the WIR is unlocked
+     - Ignored
+   * - Spare map write for the macro under test
+     - Refused with PSLVERR
+   * - Refusal and clear refused
+     - The refusal wins, the flag stays set
+   * - APB write whose lock changes between its setup and access phase
+     - The lock in the access phase decides. PSLVERR, the refused flag and
+       the effect agree
+   * - AHB address or data phase, or APB setup or access phase, meeting reset
+     - AHB ERROR, APB PSLVERR, no effect
 
 11 Dedicated variant
 ====================
