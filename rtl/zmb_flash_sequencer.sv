@@ -158,6 +158,8 @@ module zmb_flash_sequencer
   logic                          check_nxt;
   logic                          discard_r;
   logic                          discard_nxt;
+  logic                          held_check_r;
+  logic                          read_held;
 
   // Macro pins
   addr_t                         addr_r;
@@ -212,8 +214,9 @@ module zmb_flash_sequencer
   assign gate_open = !i_halt_mode || (!i_diag_busy && !i_halted && !result_valid_r);
   assign pulse_on = prog_r || (erase_r && !suspend_r);
 
-  // The live preempt only holds off a pulse. Every other decision waits for
-  // the registered copy, which keeps the AHB address decode off the state.
+  // The live preempt only holds off a pulse or a new access. Every other
+  // decision waits for the registered copy, which keeps the AHB address
+  // decode off the state.
   assign hold = i_preempt && (state_r == S_WAIT || state_r == S_PULSE);
 
   // A read issued behind a failing sweep word runs to its end unused
@@ -449,7 +452,22 @@ module zmb_flash_sequencer
       // -----------------------------------------------------------------------
       S_READ: begin
         discard_nxt = discard;
-        if (!access_last) begin
+        if (!read_r) begin
+          // Access held off by the preempt. A sweep word still to be checked
+          // that failed goes back to its check, as a discarded read does.
+          if (aborting) begin
+            watchdog_nxt = '0;
+            state_nxt    = S_ABORT;
+          end else if (held_check_r && !ones_r) begin
+            word_nxt  = check_word_r;
+            phase_nxt = check_phase_r;
+            yield_nxt = preempt_r;
+            state_nxt = S_CHECK;
+          end else begin
+            action_nxt = ACT_READ;
+            enter_wait = 1'b1;
+          end
+        end else if (!access_last) begin
           access_nxt = access_r + 1'b1;
         end else begin
           read_nxt    = 1'b0;
@@ -827,7 +845,7 @@ module zmb_flash_sequencer
       ones_r         <= ones_nxt;
       programmed_r   <= programmed_nxt;
       check_phase_r  <= check_phase_nxt;
-      check_r        <= check_nxt;
+      check_r        <= check_nxt && !read_held;
       discard_r      <= discard_nxt;
     end
   end
@@ -844,6 +862,19 @@ module zmb_flash_sequencer
   // ---------------------------------------------------------------------------
   // Macro pins
   // ---------------------------------------------------------------------------
+  // A new access that meets the live preempt is held off in the last gate of
+  // read, so a functional read never waits behind a test access that started
+  // after its address phase. The state sees read low and yields next cycle.
+  assign read_held = i_preempt && read_nxt && (state_r != S_READ || access_last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_check_r <= 1'b0;
+    end else begin
+      held_check_r <= check_nxt && read_held;
+    end
+  end
+
   // In reset the strobes drop at once. Suspend, address, data, margin and the
   // pin mux select hold until busy is low, so the pulse being ended sees no
   // change inside its recovery time.
@@ -861,7 +892,7 @@ module zmb_flash_sequencer
         yield_r   <= 1'b1;
       end
     end else begin
-      read_r    <= read_nxt;
+      read_r    <= read_nxt && !read_held;
       prog_r    <= prog_nxt;
       erase_r   <= erase_nxt;
       mass_r    <= mass_nxt;
