@@ -71,12 +71,15 @@ next word has started already. It is completed and its data dropped. The
 pulse timer counts only cycles with the pulse applied, so a split program
 pulse or a suspended erase keeps its remaining width.
 
-Preemption is handled at three points. A live preempt lowers program,
-raises suspend and holds off a new erase at once, which keeps the functional
-read latency at L_idle + 3. Every other decision uses a registered copy of
-preempt, which keeps the 72-bit checks off the path from the AHB address.
-The yield flop tells the arbiter that no read is in flight and no pulse is
-applied.
+Preemption is handled at three points. A live preempt lowers program, raises
+suspend and holds off a new erase or a new read access at once, which keeps
+the functional read latency within L_idle + 4 for T_ACC up to 4. It enters
+only the last gates of those pins. A held-off access leaves the sequencer in
+its read state with read low. It then waits with the grant given, or
+returns to the check of a failing sweep word. Every other decision uses a
+registered copy of preempt, which keeps the 72-bit checks off the path from
+the AHB address. The yield flop tells the arbiter that no read is in flight
+and no pulse is applied.
 
 2.3 Diagnosis
 -------------
@@ -85,9 +88,11 @@ Diagnosis is a two-stage pipeline that never stalls. The first stage
 compares and classifies a record, and the second writes the fail log or the
 overflow counter, ERR, the histogram and the element status. Error is
 therefore set two cycles after the record arrives, three cycles after the
-failing data is valid at the macro pins. The fail log is a 16-entry circular
-buffer of flops, and its overflow increment is formed apart from the late pop
-and clear decisions.
+failing data is valid at the macro pins. The fail log holds 16 records in a
+circular buffer of 17 slots of flops. The spare slot is always free under the
+write pointer, so a push is written before the late pop and clear decisions
+are known, and a push that is only counted lands there unused. The overflow
+increment is likewise formed apart from the pop and clear decisions.
 
 3 Functional arbiter
 ====================
@@ -113,12 +118,17 @@ once busy is low.
 4.1 Shared variant
 ------------------
 
-The APB4 block has no wait states. A read is taken from the wrapper in the
-setup phase and returned in the access phase. Log pop, log clear and
-continue act in the cycle of the write, so a read that follows at once sees
-them. The wrapper's test channel serves the macro in MACRO. When MACRO
-changes, the channel moves only after a cycle in which the new macro had busy
-and preempt low, and a macro it leaves keeps its pins with the strobes low.
+The APB4 block has no wait states. It samples address, direction, strobes
+and write data into flops in the setup phase, so the access phase decodes
+and writes from flops. A read is taken from the wrapper in the setup phase
+and returned in the access phase from flops. A flop loaded in every cycle
+records whether the setup phase was out of reset, and an access phase
+without it ends with PSLVERR and no effect, as one that meets reset does.
+Log pop, log clear and continue act in the cycle of the write, so a read
+that follows at once sees them. The wrapper's test channel serves the macro
+in MACRO. When MACRO changes, the channel moves only after a cycle in which
+the new macro had busy and preempt low, and a macro it leaves keeps its pins
+with the strobes low.
 
 4.2 Dedicated variant
 ---------------------

@@ -651,12 +651,19 @@ the same macro responses the test ops and all results are the same with and
 without functional traffic.
 
 A functional read to a macro under test completes within L_idle + 4 cycles.
-The worst case is a preempt seen in the address phase, the pulse lowered at
-the next edge, T_HV = 2 cycles of recovery, and the read issued at the
-following edge, which gives L_idle + 3. In general the added latency is
-max(T_ACC, T_HV + 1) cycles, so the target holds for T_ACC up to 4 and T_HV
-up to 3. A read that meets a link reset of the wrapper of its macro
-(dedicated variant) may take T_HV cycles more, because the erase that the
+The preempt acts in the address phase, and the test channel gives way in one
+of the three ways below.
+
+* A pulse is lowered, or an erase suspended, at the next edge. The read is
+  issued after T_HV cycles of recovery, which adds T_HV + 1 cycles.
+* A test read in flight runs to its end, which adds up to T_ACC cycles.
+* A test access that would start at the next edge is held off by the
+  preempt, and the test yields one cycle later, which adds 2 cycles.
+
+The added latency is therefore max(T_ACC, T_HV + 1) cycles, 3 at T_ACC = 2
+and T_HV = 2, so the target holds for T_ACC up to 4 and T_HV up to 3. A read
+that meets a link reset of the wrapper of its macro (dedicated variant) may
+take T_HV cycles more, L_idle + 5 at T_HV = 2, because the erase that the
 reset ends needs its own recovery.
 
 The port takes the address, read, margin and write data pins of the macro
