@@ -380,14 +380,12 @@ module zmb_flash_sequencer
       // -----------------------------------------------------------------------
       S_WAIT: begin
         if (aborting) begin
-          if (erase_r && yield_r) begin
-            // A parked erase is ended only once the arbiter has let go
+          if (erase_r) begin
+            // Lowered only without a preempt, so a read never meets its recovery
             yield_live = 1'b1;
-            erase_nxt = i_preempt;
-            mass_nxt  = mass_r && i_preempt;
+            erase_nxt  = i_preempt;
+            mass_nxt   = mass_r && i_preempt;
           end else begin
-            erase_nxt    = 1'b0;
-            mass_nxt     = 1'b0;
             watchdog_nxt = '0;
             state_nxt    = S_ABORT;
           end
@@ -627,7 +625,10 @@ module zmb_flash_sequencer
 
       // -----------------------------------------------------------------------
       S_PULSE: begin
-        if (aborting) begin
+        // An erase suspended for the port is parked ahead of an abort, because
+        // lowering it here adds a recovery before the functional read. The
+        // abort then ends the erase in S_WAIT once the port lets go.
+        if (aborting && !(preempt_r && erase_r)) begin
           prog_nxt     = 1'b0;
           erase_nxt    = 1'b0;
           mass_nxt     = 1'b0;
@@ -979,6 +980,10 @@ module zmb_flash_sequencer
   a_op_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_preempt || i_abort || i_halt_mode)
                    take_op |=> s_eventually o_op_ready);
+
+  a_parked_erase_kept_for_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && erase_r && suspend_r && i_preempt && !timeout |=> erase_r);
 
   // Invariants behind the progress proof
   a_program_only_in_pulse :
