@@ -111,6 +111,7 @@ module zmb_flash_sequencer_formal
   logic       past_busy_r;
   logic       past_yield_r;
   logic       past_preempt_r;
+  logic       past_timeout_r;
   flash_req_t past_flash_r;
 
   assign pulse = flash.prog || (flash.erase && !flash.suspend);
@@ -119,6 +120,7 @@ module zmb_flash_sequencer_formal
     past_busy_r    <= i_flash.busy;
     past_yield_r   <= yield;
     past_preempt_r <= i_preempt;
+    past_timeout_r <= u_dut.timeout;
     past_flash_r   <= flash;
   end
 
@@ -199,6 +201,11 @@ module zmb_flash_sequencer_formal
     grant_held :
     assert property (@(posedge i_clk)
       !check || past_reset_r || !past_yield_r || !past_preempt_r || yield);
+
+    parked_erase_kept_for_port :
+    assert property (@(posedge i_clk)
+      !check || past_reset_r || past_timeout_r || !past_preempt_r || !past_flash_r.erase ||
+        !past_flash_r.suspend || flash.erase);
 
     // -------------------------------------------------------------------------
     // Pin hold
