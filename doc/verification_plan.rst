@@ -19,8 +19,11 @@ also have testbenches of their own. The simulator of record runs every test,
 and the tests stay compatible with Verilator so that line and branch coverage
 can be measured there.
 
-A test passes when the simulator exits 0 and its log holds ``TEST PASSED``.
-Every test carries a cycle watchdog. ``make test`` runs all tests listed in the
+A test passes when the simulator exits 0, its log holds no ``TEST FAILED``
+line, and it holds the line ``TEST PASSED (N checks)``. N is the number of
+comparisons of a seen value against an expected one that the testbench made,
+and it must be above 0, so a testbench that ends early cannot pass. Every
+test carries a cycle watchdog. ``make test`` runs all tests listed in the
 ``tests.list`` files beside the testbenches and prints one line a test and a
 closing count. Tests listed in ``dv/known_issues.list`` still run, and their
 failures are reported there instead of failing the target.
@@ -48,6 +51,16 @@ engine model, and a scoreboard. For the element, the configuration and the
 responses the monitor observed, the model predicts every macro operation in
 order and every result: fail log, overflow, ERR registers, histogram and
 STATUS at finish.
+
+Stimulus is drawn once per transaction from constrained classes that both
+top-level testbenches share (``dv/tb/zmb_stim_pkg.sv``): March element, test
+range, wrapper settings, macro fault, AHB transfer, APB access, system
+command and reset. Each class holds its legal and error mix as weights, with
+one named constraint block per kind, and 72-bit payloads are filled after the
+draw. The seeds are fixed. The shared tests run at T_ACC 2, 3 and 4, and the
+dedicated tests at 2 and 4. The fault campaign draws its faults from a class
+of the same kind whose constraints hold the fault parameter ranges and
+placement rules of the flash model.
 
 2.3 Invariants
 --------------
@@ -113,8 +126,12 @@ ROM March run time                 1.02 x model pulse, recovery and read time
 Fault detection                    98% of 2,000 seeded single faults
 ================================== ========================================
 
-The ROM March run time and the fault campaign belong to the dedicated
-variant, which is not built yet.
+The read latency is measured at T_ACC 2, 3 and 4 (top_read_latency and its
+T_ACC variants, dedicated_ahb_traffic). The ROM March run time is measured by
+campaign_rom_run_time (one macro) and dedicated_rom_run_time (four macros),
+and fault detection by campaign_shared in ``make test`` and by the full
+campaign of ``make campaign`` on the dedicated build. campaign_gpd_pairs
+programs a gate program disturb on every ordered bit pair of one word.
 
 5 Cover points
 ==============
@@ -154,35 +171,60 @@ SymbiYosys. Every property is also a concurrent assertion at the end of its
 RTL module, so every simulation checks it too. A failed, undecided or
 timed-out job fails the target. The jobs are listed below.
 
-================== ============================================ ========================== ======================
-Job                Sizes                                        Properties                 Proof
-================== ============================================ ========================== ======================
-op_queue           DEPTH 3                                      Order, no loss or          Full (k-induction)
-                                                                duplication, no push when
-                                                                full or pop when empty
-fail_log           Package sizes (16 entries, 24-bit counter)   Every fail logged or       Full (k-induction)
-                                                                counted once, count bound,
-                                                                clear rules, order
-wrapper            1 macro, 1-bit fields, T_ACC 2, watchdog 4   WIR and configuration      Full (k-induction)
-                                                                stable while locked,
-                                                                refusal exactly when
-                                                                locked
-func_arbiter       2 macros, 1-bit fields, T_ACC 2, watchdog 4  Access only after preempt, Full (PDR)
-                                                                yield and busy low, pins
-                                                                stable after busy, one
-                                                                grant
-flash_sequencer    1-bit fields, T_ACC 2, widths up to 2        One operation outstanding, Full (PDR)
-                                                                no start or pin change
-                                                                after busy, read held for
-                                                                the access, yield means
-                                                                nothing applied
-flash_sequencer    2-word macro, widths 1                       Every op taken ends within Bounded, depth 80
-_progress                                                       48 cycles without preempt,
-                                                                abort or halt
-================== ============================================ ========================== ======================
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 36 16
 
-The arbiter's read latency and its watchdog are not proved. The progress
-proof is bounded and covers ops taken up to cycle 31.
+   * - Job
+     - Sizes
+     - Properties
+     - Proof
+   * - op_queue
+     - DEPTH 3
+     - Order, no loss or duplication, no push when full or pop when empty
+     - Full (k-induction)
+   * - fail_log
+     - Package sizes (16 records, 24-bit counter)
+     - Every fail logged or counted once, count bound, clear rules, order
+     - Full (k-induction)
+   * - wrapper
+     - 1 macro, 1-bit fields, T_ACC 2, watchdog 4
+     - WIR and configuration stable while locked, refusal exactly when locked
+     - Full (k-induction)
+   * - func_arbiter
+     - 2 macros, 1-bit fields, T_ACC 2, watchdog 4
+     - Access only after preempt, yield and busy low, pins stable after busy, one grant
+     - Full (PDR)
+   * - flash_sequencer
+     - 1-bit fields, T_ACC 2, widths up to 2
+     - One operation outstanding, no start or pin change after busy, read held for the access, yield means nothing applied
+     - Full (PDR)
+   * - flash_sequencer_progress
+     - 2-word macro, widths 1, at most 2 pulses
+     - Every op taken ends within 48 cycles without preempt, abort or halt
+     - Full (k-induction, depth 52)
+   * - read_latency, read_latency_tacc3, read_latency_tacc4, read_latency_thv3
+     - Shared top, 2 macros of 8 words, T_ACC 2, 3 and 4, T_HV 2 and 3
+     - Every accepted functional read ends with OKAY within L_idle + 4 cycles
+     - Full (PDR)
+   * - read_latency_abort
+     - As above, with aborts
+     - As above
+     - Full (PDR)
+   * - busy_watchdog
+     - Shared top, watchdog 4, busy unconstrained
+     - A read starts within WATCHDOG_LIMIT cycles or gets ERROR at that cycle. A test wait ends at its WATCHDOG_LIMIT-th busy cycle with a TIMEOUT record and then the TIMEOUT end record
+     - Full (PDR)
+
+The latency and watchdog jobs run the shared top with the wrapper replaced
+by the real sequencer under free ops and configuration, and the APB block by
+free spare maps. A timed macro is busy exactly in its pulses and the T_HV
+cycles after them. AHB reads are free under AHB-Lite rules. The same
+properties run in simulation as assertions at the end of the arbiter and the
+sequencer, and as a read latency checker bound into the shared top
+(``dv/tb/tb_read_latency_checks.sv``). The dedicated top is not proved: its
+link resets are checked by simulation alone. A job on the known-issues list
+that ends with a counterexample is reported as KNOWN-FAIL.
 
 7 Coverage
 ==========
@@ -196,3 +238,52 @@ statements, and ``dv/coverage_waivers.list`` holds the seven excluded lines,
 each with its reason. A failed build, a missing data file, a failing test or
 a waiver that no longer matches fails the target. The last run measured
 99.6% of the lines and 99.4% of the branches, with all 19 points hit.
+
+8 Mutants
+=========
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the repository and runs the test that the row names. A mutant is killed when
+the test fails, an assertion fires or the cycle watchdog ends the run. A
+build error or a wall-clock time-out is no kill. The table has 30 rows, drawn
+once by ``dv/mutants/draw_mutants.py`` and never redrawn. M13 and M28 are
+caught by sweep tests that step an abort or preempt from 6 cycles before to 3
+after a point measured in an undisturbed run, M11 by the preempt test at
+T_ACC 4, and M19 by the arbiter test at T_ACC 4. The line of M03 was removed
+when an abort that meets a preempted erase was changed to park the erase
+first, so M03 is reported as line gone and 29 rows run. M29, the controller's link reset counter counting up, is
+the one waived row. It is proved equivalent by eqy for N_MACROS 1 to 4 as
+part of ``make mutants``, and its waiver lapses when a proof does not pass.
+
+9 Netlist sign-off
+==================
+
+Before a release, ``make pnr`` lays out the shared build at full size and the
+dedicated build reduced to one macro port at full geometry, at the slow and
+fast corners. ``pnr/summary.py`` fails on a missing report, an unrouted net,
+a wiring fault, a router or final DRC violation, or negative setup or hold
+slack. ``make pnr-equiv`` proves the synthesized and the routed netlist of
+each build equal to the RTL of that build, with the same top parameters. A
+difference, an undecided run or a missing netlist fails the target.
+``make pnr-gate`` simulates each netlist with the kit's cell models, without
+timing and with every register unknown at the start, on the tests below.
+
+The gate-level tests are listed below.
+
+========= ========= ==============================================================
+Test      Build     Checks
+========= ========= ==============================================================
+reset_x   both      Reset held for two cycles from unknown state. Every control
+                    output is known in each of 32 idle cycles after it, no strobe
+                    is high, the held pins are cleared, and the first transfers
+                    after reset are known.
+march     shared    Register reset values, writes and PSLVERR cases. An erase
+                    element and a read-1, program, read-0 element over one spare
+                    sector with a preempting functional read, finish without
+                    error, the histogram, the model's words and AHB reads at
+                    L_idle.
+element   dedicated The same two elements from a RAM program loaded over the
+                    system port, refused commands, done without fail, the
+                    wrapper's registers and AHB reads including ERROR for a
+                    missing macro.
+========= ========= ==============================================================
