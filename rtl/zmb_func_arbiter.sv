@@ -186,13 +186,16 @@ module zmb_func_arbiter
   // Pin ownership
   // ---------------------------------------------------------------------------
   // The port takes address, read, margin and write data when its read starts
-  // and returns them after the first cycle without a preempt. A parked erase
-  // found at that edge is also held from copies, because a link reset of the
-  // wrapper can drop the test channel's erase under the read. If it was
-  // dropped, the port lowers the erase at the first edge without a read on
-  // the pins and keeps every pin, suspend high, until busy is low. Busy rises
-  // in the cycle the erase falls, so the test channel cannot start under the
-  // held pins, and a read that follows waits for busy low.
+  // and returns them after the first cycle without a preempt. Erase, mass
+  // erase and suspend are copied from the edge after the preempt finds the
+  // erase suspended, ahead of the read, because a link reset of the wrapper
+  // can drop the test channel's erase while the read waits for busy low, and
+  // a second recovery would then be added to the read. If it was dropped, the
+  // port lowers the erase at the first edge without a read on the pins, once
+  // it owns the macro or its claim has ended, and keeps the pins it holds,
+  // suspend high, until busy is low. Busy rises in the cycle the erase falls,
+  // so the test channel cannot start under the held pins, and a read that
+  // follows waits for busy low.
   logic  [N_MACROS-1:0] read_r;
   logic  [N_MACROS-1:0] own_r;
   logic  [N_MACROS-1:0] park_r;
@@ -233,20 +236,27 @@ module zmb_func_arbiter
         next.suspend_hold = 1'b0;
       end
     end else if (start_now && !state.own) begin
-      next.own          = 1'b1;
-      next.park         = test_erase;
-      next.erase_hold   = test_erase;
-      next.mass_hold    = test_mass;
-      next.suspend_hold = test_suspend;
+      next.own = 1'b1;
+      if (!(state.park && state.erase_hold)) begin
+        next.park         = test_erase;
+        next.erase_hold   = test_erase;
+        next.mass_hold    = test_mass;
+        next.suspend_hold = test_suspend;
+      end
     end else if (state.park && !state.erase_hold) begin
       if (!busy) begin
         next.own  = start_now;
         next.park = 1'b0;
       end
-    end else if (state.park && !test_erase && !read_next) begin
+    end else if (!state.own && !state.park && claim_now && test_erase && test_suspend) begin
+      next.park         = 1'b1;
+      next.erase_hold   = 1'b1;
+      next.mass_hold    = test_mass;
+      next.suspend_hold = 1'b1;
+    end else if (state.park && !test_erase && !read_next && (state.own || !claim_now)) begin
       next.erase_hold = 1'b0;
       next.mass_hold  = 1'b0;
-    end else if (state.own && !claim_now) begin
+    end else if ((state.own || state.park) && !claim_now) begin
       next.own  = 1'b0;
       next.park = 1'b0;
     end
@@ -438,8 +448,19 @@ module zmb_func_arbiter
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && read_r[m] |-> own_r[m])
     else $error("zmb_func_arbiter: read on macro %0d without its pins", m);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && park_r[m] |-> own_r[m])
-    else $error("zmb_func_arbiter: erase held on macro %0d without its pins", m);
+    // An erase is held ahead of the read only under the claim, and for one
+    // cycle after it ends
+    // verilog_format: off
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && park_r[m] && !own_r[m] && !lowering[m]
+        |-> o_preempt[m] || $past(o_preempt[m]))
+    else $error("zmb_func_arbiter: erase held on macro %0d without a claim", m);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && park_r[m] && erase_hold_r[m] && !own_r[m] && o_preempt[m]
+        |=> erase_hold_r[m])
+    else $error("zmb_func_arbiter: erase held on macro %0d lowered before its read", m);
+    // verilog_format: on
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && own_r[m] && !lowering[m] |-> i_yield[m])

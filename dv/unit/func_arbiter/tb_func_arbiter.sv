@@ -180,6 +180,7 @@ module tb_func_arbiter
   int kept_count;
   int cancel_count;
   int worst_latency;
+  int last_latency;
   int idle_latency_min;
   int idle_latency_max;
   int activity_count   [ACT_COUNT];
@@ -201,6 +202,7 @@ module tb_func_arbiter
     kept_count        = 0;
     cancel_count      = 0;
     worst_latency     = 0;
+    last_latency      = 0;
     idle_latency_min  = 1 << 30;
     idle_latency_max  = 0;
     spare_error_count = 0;
@@ -309,8 +311,8 @@ module tb_func_arbiter
     return t;
   endfunction
 
-  // A link reset that lowers a suspended erase adds one more recovery to a
-  // read that waits on that macro
+  // A link reset near a read can leave an erase for the port to lower, so the
+  // read after it is no longer on the exact idle path
   int last_link_reset[N_MACROS];
 
   initial begin
@@ -329,14 +331,12 @@ module tb_func_arbiter
 
   task automatic finish_transfer(transfer_t t);
     int    latency;
-    int    limit;
     bit    link_reset_near;
     bit    expect_error;
     string reason;
     latency = cycle - t.accept_cycle;
     link_reset_near = t.macro < N_MACROS
                     && last_link_reset[t.macro] >= t.accept_cycle - T_ACC - T_HV - 2;
-    limit = link_reset_near ? LATENCY_LIMIT + T_HV : LATENCY_LIMIT;
     expect_error = t.decode_error || t.watchdog || t.reset_seen;
     last_okay_valid = 1'b0;
     checks++;
@@ -377,7 +377,7 @@ module tb_func_arbiter
       reason = $sformatf("HRDATA %h %h, expected %h", hrdata_check, hrdata, t.data);
       fail($sformatf("%s, macro %0d word %h", reason, t.macro, t.word));
     end
-    if (latency < L_IDLE || latency > limit) begin
+    if (latency < L_IDLE || latency > LATENCY_LIMIT) begin
       reason = activity_name(t.activity);
       fail($sformatf("latency %0d over the limit, stub activity %s", latency, reason));
     end
@@ -401,6 +401,7 @@ module tb_func_arbiter
     activity_count[t.activity]++;
     if (latency > activity_worst[t.activity]) activity_worst[t.activity] = latency;
     if (latency > worst_latency) worst_latency = latency;
+    last_latency = latency;
     last_okay_valid = 1'b1;
     last_okay_macro = t.macro;
   endtask
@@ -940,6 +941,60 @@ module tb_func_arbiter
     check_that(reset_starts != 0 && port_lowered != 0, "read start at a link reset not reached");
   endtask
 
+  // An erase pulse suspended by a read, and a link reset of its stub that
+  // starts on each edge from the address phase to the end of the recovery.
+  // The read must not wait for a second recovery.
+  task automatic test_link_reset_suspend_recovery();
+    int target;
+    int reset_cycle;
+    int reads_before;
+    int latency_worst;
+    int rounds;
+    target        = 0;
+    latency_worst = 0;
+    rounds        = 0;
+    set_modes(MODE_IDLE);
+    tick(20);
+    for (int pass = 0; pass < 4; pass++) begin
+      for (int offset = 0; offset <= T_HV + 2; offset++) begin
+        for (int length = 1; length <= 3; length++) begin
+          stub_mode[target] = MODE_ERASE;
+          wait_idle();
+          while (!(stub_activity[target] == ACT_ERASE && stub_pulse_left[target] >= 4
+                   && !test_flash[target].suspend && !address_phase.valid && !data_phase.valid && plan.size() == 0)) begin
+            tick();
+          end
+          stub_mode[target] = MODE_IDLE;
+          reads_before = okay_count;
+          reset_cycle = cycle + 1 + offset;
+          link_reset_for(target, reset_cycle, length);
+          push_access(target, random_word());
+          wait_idle();
+          check_that(okay_count == reads_before + 1, "read beside a link reset not served");
+          check_that(last_latency <= LATENCY_LIMIT, $sformatf(
+                     "latency %0d with a link reset of %0d cycles at the address phase + %0d",
+                     last_latency, length, offset));
+          if (last_latency > latency_worst) latency_worst = last_latency;
+          while (cycle < reset_cycle + length) tick();
+          for (int wait_cycles = 0; wait_cycles < 4 * T_HV + 8; wait_cycles++) begin
+            if (macro_req[target] === test_flash[target] && !macro_rsp[target].busy) break;
+            tick();
+          end
+          check_that(macro_req[target] === test_flash[target], $sformatf(
+                     "pins of macro %0d not returned after the link reset", target));
+          target = (target + 1) % N_MACROS;
+          rounds++;
+        end
+      end
+    end
+    $display("link reset in suspend recovery: %0d rounds, %0d reads under a held erase", rounds,
+             held_reads);
+    $display("worst latency %0d cycles, limit L_idle + 4 = %0d", latency_worst, LATENCY_LIMIT);
+    $display("TARGET arbiter_link_reset_latency worst=%0d limit=%0d %s", latency_worst,
+             LATENCY_LIMIT, (latency_worst <= LATENCY_LIMIT) ? "PASS" : "FAIL");
+    check_that(held_reads != 0, "no read under an erase held across a link reset");
+  endtask
+
   task automatic test_link_reset_random();
     for (int round = 0; round < 30; round++) begin
       for (int m = 0; m < N_MACROS; m++) begin
@@ -979,20 +1034,21 @@ module tb_func_arbiter
     tick(8);
 
     case (test)
-      "idle_latency":              test_idle_latency();
-      "latency_modes":             test_latency_modes();
-      "spare":                     test_spare();
-      "bad_access":                test_bad_access();
-      "watchdog":                  test_watchdog();
-      "reset_address_phase":       test_reset_address_phase();
-      "reset_data_phase":          test_reset_data_phase();
-      "first_cycle_after_reset":   test_first_cycle_after_reset();
-      "final_pulse_cycle":         test_final_pulse_cycle();
-      "random":                    test_random();
-      "link_reset_read_in_flight": test_link_reset_read_in_flight();
-      "link_reset_read_start":     test_link_reset_read_start();
-      "link_reset_random":         test_link_reset_random();
-      default:                     fail($sformatf("unknown test %s", test));
+      "idle_latency":                test_idle_latency();
+      "latency_modes":               test_latency_modes();
+      "spare":                       test_spare();
+      "bad_access":                  test_bad_access();
+      "watchdog":                    test_watchdog();
+      "reset_address_phase":         test_reset_address_phase();
+      "reset_data_phase":            test_reset_data_phase();
+      "first_cycle_after_reset":     test_first_cycle_after_reset();
+      "final_pulse_cycle":           test_final_pulse_cycle();
+      "random":                      test_random();
+      "link_reset_read_in_flight":   test_link_reset_read_in_flight();
+      "link_reset_read_start":       test_link_reset_read_start();
+      "link_reset_random":           test_link_reset_random();
+      "link_reset_suspend_recovery": test_link_reset_suspend_recovery();
+      default:                       fail($sformatf("unknown test %s", test));
     endcase
 
     tick(10);

@@ -151,6 +151,10 @@ module tb_func_arbiter_stub
           if (gap_r > 0) begin
             gap_r <= gap_r - 1;
           end
+          // Suspend left from an erase that a link reset ended
+          if (pins_r.suspend && !pins_r.erase && !i_flash.busy) begin
+            pins_r.suspend <= 1'b0;
+          end
           if (i_preempt) begin
             yield_r <= 1'b1;
           end else if (gap_r == 0 && !i_flash.busy && i_mode != MODE_IDLE) begin
