@@ -107,9 +107,10 @@ The pin multiplexer of a macro is switched by the arbiter's own flop, set
 at the edge where its read starts, with busy low, and cleared when it
 releases the macro. So the address, margin and write data change only while
 busy is low, never during high-voltage recovery. Program always comes from
-the test channel. A read on a parked erase drives its own copies of erase,
-mass erase and suspend, so a link reset of the wrapper cannot end the erase
-under the read. The arbiter then ends the erase itself and returns the pins
+the test channel. Once a preempt finds an erase suspended, the arbiter
+drives its own copies of erase, mass erase and suspend from the next edge,
+so a link reset of the wrapper cannot end the erase while the read waits for
+busy low or runs. The arbiter then ends the erase itself and returns the pins
 once busy is low.
 
 4 Variants

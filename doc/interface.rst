@@ -661,19 +661,23 @@ of the three ways below.
   preempt, and the test yields one cycle later, which adds 2 cycles.
 
 The added latency is therefore max(T_ACC, T_HV + 1) cycles, 3 at T_ACC = 2
-and T_HV = 2, so the target holds for T_ACC up to 4 and T_HV up to 3. A read
-that meets a link reset of the wrapper of its macro (dedicated variant) may
-take T_HV cycles more, L_idle + 5 at T_HV = 2, because the erase that the
-reset ends needs its own recovery.
+and T_HV = 2, so the target holds for T_ACC up to 4 and T_HV up to 3. A link
+reset of the wrapper of the macro (dedicated variant) keeps the bound. The
+port holds a suspended erase from the edge after its preempt finds it
+suspended, so the reset adds no second recovery. A wrapper in reset yields
+only when busy is low or after its reset ends. At T_HV = 2 this can add one
+cycle to a suspend, L_idle + 4 in all, and at T_HV = 3 the longer recovery
+covers it.
 
 The port takes the address, read, margin and write data pins of the macro
 at the edge where it starts its read, which needs busy low, and returns them
 at the edge where it releases the macro. Write data is driven low while the
 port owns the macro. Program comes from the test channel. Erase, mass erase
-and suspend come from the test channel too, except that the port copies them
-when it starts a read on a parked erase and drives the copies until it
-releases the macro (section 11.5), so a suspended erase stays parked and the
-test's address is back on the pins before the test resumes.
+and suspend come from the test channel too, except that the port copies a
+suspended erase, before its read starts or at that edge, and drives the
+copies until it releases the macro (section 11.5), so a suspended erase
+stays parked and the test's address is back on the pins before the test
+resumes.
 
 9 Reset
 =======
@@ -920,14 +924,18 @@ before it is started.
 11.5 Rules shared with the functional port
 ------------------------------------------
 
-* When the functional port starts a read on a macro whose erase is parked,
-  it copies erase, mass erase and suspend from the test channel and drives
-  the copies until it releases the macro. A read that starts at the same
-  edge as a link reset therefore never sees the erase fall. If the test
-  channel's erase has dropped meanwhile, the port lowers erase and mass erase
-  at the first edge with no read of its own on the pins, holds suspend and
-  the other pins until busy is low, and only then returns the pins. A read of
-  that macro in the meantime waits for busy low.
+* When a preempt of the functional port finds the erase of its macro
+  suspended (erase and suspend high, in recovery or parked), the port copies
+  erase, mass erase and suspend from the test channel at the next edge. A
+  read that starts on a parked erase copies them at its start. The port
+  drives the copies, through its reads, until it releases the macro, which
+  happens after the first cycle without a preempt. A link reset while the
+  read waits or runs therefore never lowers the erase at the macro. If the
+  test channel's erase has dropped meanwhile, the port lowers erase and mass
+  erase at the first edge with no read of its own on the pins, once its read
+  has started or its preempt has ended (a busy watchdog ERROR included). It
+  holds suspend and the pins it owns until busy is low, and only then
+  returns them. A read of that macro in the meantime waits for busy low.
 * A busy watchdog timeout ends the command at once with end code TIMEOUT,
   without waiting for busy low, so the controller's wait on that wrapper
   ends. The next access to that macro waits for busy low.
