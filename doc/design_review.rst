@@ -184,3 +184,89 @@ design as planned. Each was fixed, and its test stays in the suite.
      - High
      - Read data is registered and sweep words are judged one cycle later, with the next read already issued
      - sequencer_sweep_edges, make synth
+
+4 Review of later changes
+=========================
+
+The APB setup-phase decode, the range of T_ACC, the ROM March over every
+background and the reduced layout of the dedicated build were reviewed in the
+same way by a reader who had no part in them. The cases below are what that
+review showed, with the outcome of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - An APB transfer whose setup phase meets reset and whose access phase follows it was accepted, and a register read went to the wrapper while it was in reset and returned OKAY with stale data
+     - High
+     - Fixed. A flop loaded every cycle records a setup phase taken out of reset. Without it the access phase ends with PSLVERR and no effect, and no wrapper read is issued in reset
+     - apb_regs_directed_rand, apb_regs_seed_2, apb_regs_seed_3
+   * - 2
+     - An APB access phase meets reset after a setup phase out of reset
+     - Medium
+     - No fault: PSLVERR already follows the reset in the same cycle and the write is blocked. The specification now says so
+     - apb_regs_directed_rand, top_reset_ports
+   * - 3
+     - The WIR lock changes between the setup and access phases of a configuration write, NEW_COMMAND or spare map write
+     - Low
+     - Specification: the lock of the access phase decides, and PSLVERR, the refused flag and the effect agree
+     - apb_regs_directed_rand
+   * - 4
+     - A read of the log head, the log count or OVERFLOW meets a push
+     - Low
+     - Specification: the read returns the state before the push of its setup cycle, as ERR_ADDR does
+     - result_diag_random_1, apb_regs_directed_rand
+   * - 5
+     - At T_ACC 4 a test read decided in the functional read's address phase holds the macro T_ACC more cycles, giving L_idle + 5
+     - Medium
+     - Fixed. The live preempt also holds off a new test access, so the added latency is at most max(T_ACC, T_HV + 1)
+     - formal read_latency_tacc4, top_read_latency_tacc4, top_ahb_traffic_tacc4, dedicated_ahb_traffic_tacc4, sequencer_t_acc_4_preempt_random_1
+   * - 6
+     - Dedicated variant: a link reset during the recovery of an erase suspend lowers the erase again, and the waiting read takes L_idle + 5
+     - Medium
+     - Fixed. The functional port copies erase, mass erase and suspend from the edge after the preempt finds the erase suspended, keeps them through its reads, and lowers a dropped erase after its own reads or when its claim ends
+     - func_arbiter_link_reset_suspend_recovery (T_ACC 2, 3 and 4), formal func_arbiter and read_latency
+   * - 7
+     - Backgrounds D6 and D7 with their inverses would need more elements than the 64-word ROM holds
+     - High
+     - No fault in the program as built: programs are chained where the content rule allows (~D6 then D7, ~D7 then D6 and D0), and the ROM runs with the pulse settings held in each wrapper, so 28 elements fit in 61 words
+     - controller_top_rom, dedicated_rom_run_time, dedicated_campaign_share, make campaign
+
+The review also worked the cases below and found that they hold: back-to-back
+APB transfers with no idle cycle, a pop, clear or continue followed at once by
+a read of the registers it changes, ERR snapshot reads, the fail log with its
+spare slot under push, pop and clear in one cycle, the latency of a pulse in
+its last cycle and of an erase suspend at every T_ACC from 2 to 4, compare
+miss to error at every T_ACC, the content rule for every program of the
+extended ROM March, and the detection argument for every fault class.
+
+5 Faults found by proofs and netlist runs
+=========================================
+
+The read latency proofs and the gate-level runs showed the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - An abort in the cycle after a preempt has suspended an erase lowers the suspended erase at once, and the waiting read takes L_idle + 6
+     - Medium
+     - Fixed. The preempt is taken before the abort, so the erase is parked and yielded to the port, and the abort ends it when the port releases the macro
+     - formal read_latency_abort, sequencer_abort_preempt_latency
+   * - 2
+     - A reset of one cycle from unknown power-up state leaves suspend, address, write data and margin unknown after it ends
+     - Low
+     - Specification: a reset holds for at least two cycles
+     - make pnr-gate (reset_x)
