@@ -267,6 +267,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600,
                         help="wall-clock limit of one test, seconds")
     parser.add_argument("--filter", default="", help="run only tests whose name matches")
+    parser.add_argument("--lists", nargs="+", default=DEFAULT_LISTS,
+                        help="test lists, as paths or glob patterns")
     parser.add_argument("--sim", default=os.environ.get("SIM_RUN", ""),
                         help="simulator command template (default: $SIM_RUN)")
     args = parser.parse_args()
@@ -274,11 +276,11 @@ def main():
     root = os.getcwd()
     log_dir = os.path.join(root, args.log_dir)
     os.makedirs(log_dir, exist_ok=True)
-    tests = [test for test in load_tests(root) if re.search(args.filter, test.name)]
+    tests = [test for test in load_tests(root, args.lists) if re.search(args.filter, test.name)]
     known = read_names(os.path.join(root, KNOWN_ISSUES))
 
     if not tests:
-        print(f"no tests matching '{args.filter}' found in " + " ".join(DEFAULT_LISTS))
+        print(f"no tests matching '{args.filter}' found in " + " ".join(args.lists))
         print("0 passed, 0 failed")
         return 1
     problem = ""
