@@ -34,6 +34,7 @@ module zmb_address_gen
   typedef logic [OFFSET_BITS-1:0] offset_t;
 
   // Bit t-1 is set for every tap t of the n-bit register
+  /* verilator coverage_off */  // Runs at elaboration only, for the tap parameter
   function automatic offset_t tap_mask(int bits);
     case (bits)
       2:       return offset_t'(11'b000_0000_0011);
@@ -49,6 +50,7 @@ module zmb_address_gen
       default: return '0;
     endcase
   endfunction
+  /* verilator coverage_on */
 
   localparam offset_t TAPS = tap_mask(OFFSET_BITS);
   localparam offset_t OFFSET_ONES = '1;

@@ -21,6 +21,7 @@ module zmb_background_gen #(
 
   // Entries at and above PATTERN_COUNT stay zero, so an index out of range
   // gives the all-zero word (or all ones when inverted).
+  /* verilator coverage_off */  // Runs at elaboration only, for the pattern table parameter
   function automatic pattern_table_t build_patterns();
     pattern_table_t patterns;
     patterns = '0;
@@ -31,6 +32,7 @@ module zmb_background_gen #(
     end
     return patterns;
   endfunction
+  /* verilator coverage_on */
 
   localparam pattern_table_t PATTERNS = build_patterns();
 

@@ -339,8 +339,8 @@ module zmb_controller
             o_sys_rdata     <= '0;
           end
         end
-        default: sys_state_r <= SYS_IDLE;
-      endcase
+        /* verilator coverage_off */ default: sys_state_r <= SYS_IDLE;  // Only an upset reaches the fourth code of the two-bit state
+      endcase  /* verilator coverage_on */
     end
   end
 
@@ -460,8 +460,8 @@ module zmb_controller
             reset_done_r <= 1'b1;
           end
         end
-        default: link_state_r <= LINK_IDLE;
-      endcase
+        /* verilator coverage_off */ default: link_state_r <= LINK_IDLE;  // Every two-bit code is named, so this default is kept for synthesis only
+      endcase  /* verilator coverage_on */
     end
   end
 

@@ -276,8 +276,8 @@ module zmb_march_decoder
           state_nxt = STATE_IDLE;
         end
       end
-      default: state_nxt = STATE_IDLE;
-    endcase
+      /* verilator coverage_off */ default: state_nxt = STATE_IDLE;  // Only an upset reaches the three unused codes of the state register
+    endcase  /* verilator coverage_on */
 
     if (flush) begin
       state_nxt = STATE_IDLE;

@@ -120,8 +120,8 @@ module zmb_result_diag
         entering_type = FAIL_TIMEOUT;
       end
       RES_END: ;
-      default: ;
-    endcase
+      /* verilator coverage_off */ default: ;  // The sequencer never sends the one unnamed result kind
+    endcase  /* verilator coverage_on */
   end
 
   always_comb begin
