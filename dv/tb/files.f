@@ -3,5 +3,6 @@ dv/model/zmb_flash_pkg.sv
 dv/model/zmb_flash_model.sv
 dv/tb/zmb_tb_if.sv
 dv/tb/tb_shared_cover.sv
+dv/cover/tb_shared_state_cover.sv
 dv/tb/zmb_tb_pkg.sv
 dv/tb/tb_shared_top.sv
