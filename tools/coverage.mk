@@ -1,16 +1,17 @@
 # =============================================================================
-# coverage.mk: line and branch coverage under Verilator
+# coverage.mk: line, branch and cover point coverage under Verilator
 # =============================================================================
 
 # -----------------------------------------------------------------------------
 # Command lines
 # -----------------------------------------------------------------------------
 # The script fills in {files}, {top}, {dir}, {jobs}, {opt}, {binary}, {seed},
-# {data}, {plusargs}, {output} and {inputs}. Testbench warnings do not stop a
-# build, because the RTL is linted on its own by make lint. User coverage
-# counts the cover statements of the testbenches, which the cover point list
-# names by label. The time unit is set as in the simulator of record, because
-# Verilator's own default of 1 ps makes every logged time 1,000 times shorter.
+# {data} and {plusargs}, and calls verilator_coverage itself. Testbench
+# warnings do not stop a build, because the RTL is linted on its own by make
+# lint. dv/coverage.vlt keeps line and branch points to the RTL, and user
+# coverage counts the cover statements that the cover point list names. The
+# time unit is set as in the simulator of record, because Verilator's own
+# default of 1 ps makes every logged time 1,000 times shorter.
 COVERAGE_LIMIT   ?= 90
 COVERAGE_TIMEOUT ?= 900
 
@@ -24,15 +25,11 @@ COVERAGE_OPT_FOR ?= tb_campaign=-O1 tb_dedicated_campaign=-O1 tb_dedicated_top=-
 COVERAGE_BUILD := verilator --binary --timing --timescale 1ns/1ps --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS "OPT_FAST={opt} OPT_SLOW={opt} OPT_GLOBAL={opt}" \
-  -f {files} --top-module {top} --Mdir {dir} -j {jobs} -o sim
+  dv/coverage.vlt -f {files} --top-module {top} --Mdir {dir} -j {jobs} -o sim
 COVERAGE_RUN   := {binary} +verilator+seed+{seed} +verilator+coverage+file+{data} {plusargs}
-COVERAGE_MERGE := verilator_coverage --write {output} {inputs}
-COVERAGE_INFO  := verilator_coverage --write-info {output} {inputs}
 
 export COVERAGE_BUILD
 export COVERAGE_RUN
-export COVERAGE_MERGE
-export COVERAGE_INFO
 
 # -----------------------------------------------------------------------------
 # Target
