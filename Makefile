@@ -42,13 +42,20 @@ export SIM_RANDOM_INIT
 # Full-size synthesis, run outside CI
 include tools/synth.mk
 
+# Layout of the builds at two corners, run outside CI
+include tools/pnr.mk
+
+# Equivalence and gate-level runs of the layout netlists, outside CI
+include dv/gate/gate.mk
+include tools/signoff.mk
+
 # Formal proofs of the units at small sizes
 include formal/formal.mk
 
 # Line and branch coverage
 include tools/coverage.mk
 
-.PHONY: help lint test elab mutants mutants-draw clean
+.PHONY: help lint test elab mutants mutants-proofs mutants-draw clean
 
 # -----------------------------------------------------------------------------
 # Help
@@ -59,9 +66,15 @@ help:
 	@echo "make test TESTS=re run the tests whose name matches re"
 	@echo "make elab          synthesis elaboration check of every shipped build"
 	@echo "make mutants       run the mutant table rows of the enabled units"
+	@echo "make mutants-proofs equivalence proofs of the waived mutant rows only"
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
+	@echo "make pnr           layout of every build at both corners and its checks (not in CI)"
+	@echo "make pnr-layout    synthesis and layout of every build; pnr-layout-BUILD for one"
+	@echo "make pnr-report    figures and pass criteria of the layouts"
+	@echo "make pnr-equiv     equivalence of the synthesized and routed netlists (not in CI)"
+	@echo "make pnr-gate      gate-level tests of the synthesized and routed netlists (not in CI)"
 	@echo "make formal        formal proofs of the units at small sizes"
 	@echo "make coverage      line and branch coverage of the RTL and the cover points"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
@@ -113,6 +126,10 @@ test:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --log-dir $(BUILD_DIR)/mutants
+
+# Also run by make mutants, which accepts a waiver only with its proof passed
+mutants-proofs:
+	$(PYTHON) dv/mutants/prove_waivers.py --jobs $(JOBS) --log-dir $(BUILD_DIR)/mutants/proofs
 
 # Drawn once per unit, then committed. The script refuses to redraw a unit.
 mutants-draw:

@@ -37,9 +37,13 @@ N_MACROS       4       Number of flash macros (1 to 4)
 SECTOR_BITS    6       Sector address bits (64 sectors)
 ROW_BITS       7       Row (word line) address bits per sector
 COL_BITS       4       Column address bits per row
-T_ACC          2       Macro read access time in cycles
+T_ACC          2       Macro read access time in cycles (2 to 4)
 WATCHDOG_LIMIT 1024    Busy watchdog limit in cycles
 ============== ======= ======================================================
+
+Both tops refuse a T_ACC outside its range at elaboration, because the
+functional read latency of section 8.3 holds only up to 4 cycles and the
+macro needs at least 2.
 
 A word address is {sector, row, column} in the low
 SECTOR_BITS + ROW_BITS + COL_BITS bits of the 17-bit address. Unused high bits
@@ -534,7 +538,9 @@ and halted. The spare maps reset to 0 (no sector spare).
 ------------------------
 
 A read is taken from the register in the setup phase and returned in the
-access phase. A write takes effect in the access phase. PSLVERR is raised,
+access phase. A write takes effect in the access phase. Address, write,
+strobes and write data are sampled in the setup phase, so the master must hold
+them through the access phase as APB4 requires. PSLVERR is raised,
 and the write has no effect, in the cases below.
 
 * A configuration write while the WIR is locked (sets refused).
@@ -656,6 +662,11 @@ within the macro protocol. The macro model records an aborted erase or
 program and the engine never resumes it. After reset no operation and no
 functional read is issued until busy is low.
 
+A reset must hold ``i_rst_n`` low for at least two rising edges. The held
+pins are cleared on the edge after busy is seen low, so a reset of one edge
+from power-up, when no value is known yet, can leave suspend, address, write
+data and margin unknown after it ends.
+
 No port accepts a transfer while the logic behind it is in reset. An AHB
 transfer whose address or data phase meets the reset ends with the ERROR
 response, never OKAY. An APB access during reset completes with PSLVERR.
@@ -701,6 +712,11 @@ element is shifted to every selected wrapper at once, so the macros are
 tested in parallel. Wrapper k tests macro k, and its fail records carry
 macro index k. The functional read port, the macro ports and their rules are
 those of the shared variant (sections 2, 8 and 9).
+
+The ROM program sets the range, macro and mode of every present wrapper and
+runs with the pulse widths and pulse maximums that each wrapper holds. They
+reset to the nominal values and can be changed through the system port before
+the program starts.
 
 11.1 Top ports
 --------------

@@ -14,7 +14,8 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
-from run_tests import DEFAULT_LISTS, expand_template, judge, load_tests, read_log, run_command  # noqa: E402
+from run_tests import (DEFAULT_LISTS, KNOWN_ISSUES, expand_template, judge, load_tests,  # noqa: E402
+                       read_log, read_names, run_command)
 
 POINTS = "dv/coverage_points.list"
 RTL_GLOB = "rtl/*.sv"
@@ -248,6 +249,12 @@ def main():
     failed += [(test.name, reason) for test, _, reason, _ in runs if reason]
     inputs = sorted(data for _, _, reason, data in runs if not reason)
 
+    # A failing test on the known-issues list is reported, as in make test,
+    # and does not fail the target
+    known = read_names(os.path.join(root, KNOWN_ISSUES))
+    known_failed = [(name, reason) for name, reason in failed if name in known]
+    failed = [(name, reason) for name, reason in failed if name not in known]
+
     # Merge, fold instances, report and annotate
     merged = os.path.join(out_dir, "merged.dat")
     unfolded = os.path.join(out_dir, "unfolded.dat")
@@ -315,8 +322,10 @@ def main():
     passed = (line_percent >= args.limit and branch_percent >= args.limit and not failed
               and not problems and not missed and bool(points))
 
-    report = [f"tests: {len(inputs)} passed, {len(failed)} failed, {len(keys)} builds"]
+    report = [f"tests: {len(inputs)} passed, {len(failed)} failed, {len(known_failed)} known failures, "
+              f"{len(keys)} builds"]
     report += [f"failed test: {name}: {reason}" for name, reason in sorted(failed)]
+    report += [f"known failure: {name}: {reason}" for name, reason in sorted(known_failed)]
     for kind, title in (("line", "lines:"), ("branch", "branches:")):
         if kind in figures:
             percent, hit, total = figures[kind]
