@@ -254,6 +254,7 @@ def main():
     known = read_names(os.path.join(root, KNOWN_ISSUES))
     known_failed = [(name, reason) for name, reason in failed if name in known]
     failed = [(name, reason) for name, reason in failed if name not in known]
+    known_passed = sorted(test.name for test, _, reason, _ in runs if not reason and test.name in known)
 
     # Merge, fold instances, report and annotate
     merged = os.path.join(out_dir, "merged.dat")
@@ -326,6 +327,7 @@ def main():
               f"{len(keys)} builds"]
     report += [f"failed test: {name}: {reason}" for name, reason in sorted(failed)]
     report += [f"known failure: {name}: {reason}" for name, reason in sorted(known_failed)]
+    report += [f"known issue passes now: {name}, take it off {KNOWN_ISSUES}" for name in known_passed]
     for kind, title in (("line", "lines:"), ("branch", "branches:")):
         if kind in figures:
             percent, hit, total = figures[kind]
