@@ -166,6 +166,22 @@ differ from the plan's text, and each has a test in the design review table.
 * In the dedicated variant the control WDR has its own select line, link
   resets end the controller's wait on the wrapper, and spare map writes for
   locked wrappers are refused.
+* The APB block samples address, direction, strobes and write data in the
+  setup phase, so the access phase starts from flops, and refuses a transfer
+  whose setup phase met reset.
+* The fail log holds its 16 records in 17 slots, so a push is written before
+  the pop and clear decisions of the same cycle are known.
+* The live preempt holds off a new test access as well as a new pulse, so a
+  functional read waits at most max(T_ACC, T_HV + 1) cycles for the macro.
+  T_ACC is limited to 2 to 4 cycles, and the tops refuse other values.
+* An abort that meets a preempted erase parks the erase first and ends it
+  when the functional port releases the macro.
+* The functional port holds a suspended erase from the edge after its
+  preempt, so a link reset during the suspend's recovery cannot lower it.
+* The ROM March runs with the pulse widths and maximums held in each
+  wrapper, which reset to the nominal values, so that the elements of all
+  eight backgrounds fit the 64-word ROM.
+* A reset holds for at least two cycles.
 
 6 Reference
 ===========

@@ -229,15 +229,39 @@ that ends with a counterexample is reported as KNOWN-FAIL.
 7 Coverage
 ==========
 
-``make coverage`` builds every testbench under Verilator with line and branch
-coverage and the testbenches' cover statements, runs every registered test
-on its seed, and merges the data of the passing tests. It passes when the RTL
-reaches 90% of its lines and 90% of its branches and every cover point of
-section 5 is hit. ``dv/coverage_points.list`` maps each point to its cover
-statements, and ``dv/coverage_waivers.list`` holds the seven excluded lines,
-each with its reason. A failed build, a missing data file, a failing test or
-a waiver that no longer matches fails the target. The last run measured
-99.6% of the lines and 99.4% of the branches, with all 19 points hit.
+``make coverage`` builds every testbench under Verilator with line, branch
+and user coverage and runs every registered test on its seed. Only a test
+that passes by the runner's rule gives data. A failing test on the
+known-issues list is reported and does not fail the target. The
+configuration ``dv/coverage.vlt`` turns line and branch coverage off in the
+testbenches and models, so only the RTL is measured, and their cover
+statements stay counted. The data are merged with verilator_coverage, with
+the instances of each module folded together, so an RTL line or branch
+counts as covered when any instance reached it. The figures are the tool's
+own summary of line points (statement blocks and case items) and branch
+points (the arms of if and ?:). The target passes when both reach 90% and
+every cover point of section 5 is hit.
+
+Seven items are excluded in the RTL by Verilator's coverage_off and
+coverage_on pragmas, each with its reason on the line of the pragma: two
+functions that run only at elaboration, the case items of the sequencer's
+margin function, which Verilator does not count, and four defaults that no
+valid state reaches. The summary lists them, and a pragma without a reason
+or without its closing pragma fails the target.
+
+Each cover point is one or more cover statements, which
+``dv/coverage_points.list`` names by file and label. Points 1, 2, 5 to 7, 10
+to 15, 18 and 19 are taken from the decoder, sequencer, diagnosis and
+arbiter state by a module bound into the shared top
+(``dv/cover/tb_shared_state_cover.sv``). Points 16 and 17 are taken at the
+ports of the shared top, and points 3, 4, 5, 8 and 9 in the sequencer and
+diagnosis unit testbenches. A failed build, a failing test, a missing data
+file, an unparsed data line, a failed call of verilator_coverage or a cover
+statement that no test counted fails the target.
+
+The last run of ``make coverage`` passed 237 tests and measured 99.1% of the
+line points (424 of 428) and 99.3% of the branch points (451 of 454), with
+all 19 cover points hit.
 
 8 Mutants
 =========

@@ -43,40 +43,69 @@ written in SystemVerilog for IHP SG13G2 at 64 MHz.
   continue on a fail.
 - Functional AHB-Lite reads that preempt a running test: a test read
   completes, a program pulse is split and an erase suspended, and the test
-  resumes exactly where it stopped.
+  resumes exactly where it stopped. The bound holds for a macro read access
+  time (T_ACC) of 2 to 4 cycles, also when the read meets an abort or a
+  link reset.
 - Shared variant: APB4 register block, one wrapper for up to four macros,
   C register header in `sw/zmb_regs.h`.
 - Dedicated variant: controller with the ROM March and a 64-word instruction
-  RAM, one serial wrapper per macro, system port with valid and ready.
-- Synchronous active-low reset that ends every pulse within the macro
-  protocol, and ERROR or PSLVERR for any transfer that meets it.
+  RAM, one serial wrapper per macro, system port with valid and ready. The
+  ROM March programs every background of the 72-bit word and its inverse, so
+  every ordered pair of bits in a word is given opposite values.
+- Synchronous active-low reset of at least two cycles that ends every pulse
+  within the macro protocol, and ERROR or PSLVERR for any transfer that meets
+  it, an APB transfer whose setup phase met it included.
 
 ## Measured results
 
 Every figure below was measured by the make target named with it, on the
-small test geometry (4 sectors of 8 rows of 4 words) unless stated.
+small test geometry (4 sectors of 8 rows of 4 words) unless stated. L_idle is
+the idle functional read latency, T_ACC + 1 cycles.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Functional read under test (L_idle = 3) | L_idle + 4 = 7 cycles | 6 cycles worst, shared and dedicated | `make test` (top_read_latency, dedicated_ahb_traffic) |
+| Functional read under test, T_ACC 2 (L_idle = 3) | L_idle + 4 = 7 cycles | 6 cycles worst, shared and dedicated | `make test` (top_read_latency, dedicated_ahb_traffic) |
+| Functional read under test, T_ACC 3 (L_idle = 4) | 8 cycles | 7 cycles worst | `make test` (top_read_latency_tacc3) |
+| Functional read under test, T_ACC 4 (L_idle = 5) | 9 cycles | 9 cycles worst, shared and dedicated | `make test` (top_read_latency_tacc4, dedicated_ahb_traffic_tacc4) |
+| Functional read bound, proof on the shared top | L_idle + 4 | proved at T_ACC 2, 3 and 4, at T_HV 3, and with aborts | `make formal` (read_latency jobs) |
+| Functional read meeting a link reset (arbiter) | L_idle + 4 | 7, 8 and 9 cycles at T_ACC 2, 3 and 4 | `make test` (func_arbiter_link_reset_suspend_recovery) |
 | Compare miss to error, ERR captured | 8 cycles | 3 cycles | `make test` (top_full_log) |
-| Read-only element | one read every T_ACC | one read every 2 cycles | `make test` (top_read_rate) |
-| ROM March run time, one macro | 1.02 x model time | 1.0030 | `make test` (campaign_rom_run_time) |
+| Read-only element | one read every T_ACC | one read every T_ACC at 2, 3 and 4 | `make test` (top_read_rate and its T_ACC variants) |
+| ROM March run time, one macro | 1.02 x model time | 1.0033 | `make test` (campaign_rom_run_time) |
 | ROM March run time, four macros, slowest per element | 1.02 x model time | 1.0039 | `make test` (dedicated_rom_run_time) |
-| Fault detection, 2,000 single faults | 98% | 99.95% (one GPD miss) | `make test` (campaign_shared), `make campaign` |
-| Line and branch coverage of the RTL | 90% | 99.6% of lines, 99.4% of branches, 19 of 19 cover points | `make coverage` |
-| Clock, full-size shared build | 64 MHz, slow corner | +0.030 ns worst setup slack, 29,914 cells, 5,943 flops, 502,830 um2 | `make synth` |
-| Clock, full-size dedicated build | 64 MHz, slow corner | +0.581 ns worst setup slack, 115,074 cells, 23,678 flops, 1,969,363 um2 | `make synth` |
+| Fault detection, 2,000 single faults | 98% | 100.00% in every class, shared and dedicated | `make test` (campaign_shared), `make campaign` |
+| Gate program disturb inside one word | every ordered bit pair | 5,112 of 5,112 pairs detected | `make test` (campaign_gpd_pairs) |
+| Line and branch coverage of the RTL | 90% | 99.1% of line points, 99.3% of branch points, 19 of 19 cover points | `make coverage` |
+| Mutants | every row killed or proved equivalent | 28 of 29 run rows killed, M29 proved equivalent, M03's line gone | `make mutants` |
+| Clock, full-size shared build | 64 MHz, slow corner | +0.615 ns worst setup slack, 31,173 cells, 6,170 flops, 525,829 um2 | `make synth` |
+| Clock, full-size dedicated build | 64 MHz, slow corner | +1.070 ns worst setup slack, 119,108 cells, 24,405 flops, 2,036,535 um2 | `make synth` |
+| Layout, shared build (full size), slow and fast corners | 64 MHz, setup and hold slack at least 0, every net routed, no DRC | setup +2.435 and +2.660 ns, hold +0.290 and +0.181 ns, 41,493 cells, 629,152 um2, 41,859 of 41,859 nets routed, 0 DRC | `make pnr` |
+| Layout, dedicated build (one macro port), slow and fast corners | as above | setup +3.273 and +3.922 ns, hold +0.311 and +0.177 ns, 50,224 cells, 791,282 um2, 50,367 of 50,367 nets routed, 0 DRC | `make pnr` |
+| Netlists equal to the RTL | every synthesized and routed netlist | 4 of 4 proved | `make pnr` (pnr-equiv) |
+| Gate-level test and reset from unknown state | every netlist | 8 of 8 passed | `make pnr` (pnr-gate) |
 
 The synthesis figures are for the full-size builds (four macros of 131,072
 words) with the slow-corner library (1.08 V, 125 C), and the slack is the
-worse of the ideal-clock figure and synthesis's layout estimate. Layout has
-not been run.
+worse of the ideal-clock figure and synthesis's layout estimate. Layout uses
+the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners.
 
 The worst functional read latency by test state at the address phase
-(`make test`, top_read_latency) is 6 cycles in a test read, a program pulse, a
-soft-program pulse, an erase pulse and a verify sweep, 5 in a recovery and
-with a parked erase, and 6 when the test is between ops ("idle" in the log).
+(`make test`, top_read_latency, T_ACC 2) is 6 cycles in a test read, a
+program pulse, a soft-program pulse, an erase pulse and a verify sweep, and 5
+in a recovery, with a parked erase and between ops ("idle" in the log).
+
+## Layout
+
+`make pnr` synthesizes each build and places and routes it with the OpenROAD
+flow on IHP SG13G2 at 64 MHz, at the slow and fast corners, from one
+configuration (`pnr/config.mk`) and the constraints of `syn/zmb.sdc`. It then
+proves the synthesized and routed netlists equal to the RTL and runs the
+gate-level tests on both. The shared build is laid out whole at full size.
+The dedicated build has 119,108 cells at full size, past the 40,000 at which
+a block is laid out reduced, so it is laid out with one macro port
+(N_MACROS = 1) at the full macro geometry, 38,284 cells at synthesis. Every
+unit is present, and only the per-macro wrappers and links are fewer. The
+builds are listed in `pnr/builds.mk`. Layout runs outside CI.
 
 ## Known issues
 
@@ -85,15 +114,13 @@ No test fails in `make test`.
 
 | Item | State |
 |---|---|
-| Cover points | Some of the 19 cover points are measured from the ports and are wider than the point they stand for. |
-| Layout | `make pnr` (place and route at both corners, equivalence of the routed netlist, gate-level reset test) is not set up. A release needs it. |
-| Hold timing | Not checked, because synthesis times setup only. |
-| Fault campaign | One GPD fault of 2,000 is missed (bits of one word that differ only in index bit 5). |
-| T_ACC | Only 2 and 3 are simulated. |
-| Formal | Sequencer progress is bounded (depth 80). Arbiter latency and watchdog are not proved. |
-| Timing margin | The shared build meets 64 MHz with 0.030 ns of estimated slack. |
-| Controller testbench | Runs in the simulator of record only. |
-| Mutants | Three catching tests reach their line in a one-cycle window. Two rows are waived as equivalent (M19, M29). |
+| ROM pulse settings | The ROM March runs with the pulse widths and maximums held in each wrapper, which reset to the nominal values, because the 64-word ROM has no room for their writes. |
+| Full-size dedicated timing | The full-size dedicated build is timed by synthesis only (+1.070 ns). Layout runs it with one macro port. |
+| Formal | The read latency and watchdog proofs take the shared top only. The dedicated top is checked by simulation. |
+| Coverage exclusions | A coverage pragma in the RTL that no longer hides an unreachable item goes unnoticed. The summary lists the seven exclusions with their reasons. |
+| Reset length | The specification requires a reset of at least two cycles. A one-cycle reset from unknown power-up state leaves held macro pins unknown. |
+| Mutant draw | The mutant lines were drawn by the draw script from a fixed seed, not with shuf. |
+| Mutant M03 | Its line was removed by the abort fix, so 29 of the 30 rows run. |
 
 ## Directory layout
 
@@ -108,7 +135,9 @@ No test fails in `make test`.
 | `dv/protocol/` | Protocol models (Murphi) |
 | `dv/mutants/` | Mutant table and scripts |
 | `doc/` | Specification, design notes, verification plan, review table |
+| `dv/gate/` | Gate-level testbenches of the layout builds |
 | `syn/` | Timing constraints and synthesis report reader |
+| `pnr/` | Layout builds, settings and report |
 | `tools/` | Every tool-specific command, and the tool versions |
 
 ## Use
@@ -122,9 +151,10 @@ versions, and which tool runs each step, are listed in `tools/README.rst`.
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | Every unit and top-level test, with the targets measured |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
-| `make mutants` | The committed mutant table against its tests |
+| `make mutants` | The committed mutant table against its tests, and the equivalence proof of the waived row |
 | `make formal` | Formal proofs of the units at small sizes |
 | `make coverage` | Line and branch coverage of the RTL over every test, and the cover points |
 | `make synth` | Full-size synthesis and timing of each shipped build (not in CI) |
+| `make pnr` | Layout of both builds at two corners, equivalence and gate-level tests (not in CI); `pnr-layout`, `pnr-report`, `pnr-equiv` and `pnr-gate` run the steps |
 | `make model` | Protocol models (not in CI, needs the Debian package rumur) |
 | `make campaign` | The full fault campaign on the dedicated build (not in CI) |
