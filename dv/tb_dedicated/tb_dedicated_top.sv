@@ -1440,6 +1440,341 @@ module tb_dedicated_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: each refusal class through the controller
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    string     name;
+    end_code_e code;
+    element_t  refused;
+    reg_addr_t register;
+    int        value;
+    bit        no_spare;
+  } refusal_case_t;
+
+  task automatic test_refusal_classes();
+    refusal_case_t        cases   [$];
+    element_t             read_d0;
+    element_t             read_ones;
+    element_t             program_d3;
+
+    cycle_limit = cycle + 800_000;
+    read_d0 = element(1'b0, 1, OP_READ0, 3'd0, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 8'h70);
+    read_ones = element(1'b0, 1, OP_READ1, 3'd0, 3'd0, 0, 1'b0, COUNT_GRAY, 1'b0, 1'b0, 8'h7F);
+    program_d3 = element(1'b0, 1, OP_PROGRAM, 3'd0, 3'd0, 3, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 8'h77
+                         );
+    cases = '{
+        '{"reserved op", END_RESERVED_OP,
+          element(1'b0, 1, 3'd5, 3'd0, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 8'h71),
+          REG_SIZE, -1, 1'b0},
+        '{"erase mixed", END_ERASE_MIXED,
+          element(1'b0, 2, OP_READ1, OP_ERASE, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 8'h72),
+          REG_SIZE, -1, 1'b0},
+        '{"background range", END_BACKGROUND_RANGE,
+          element(1'b0, 1, OP_READ0, 3'd0, 3'd0, 8, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 8'h73),
+          REG_SIZE, -1, 1'b0},
+        '{"bad macro", END_BAD_MACRO, read_d0, REG_MACRO, 1, 1'b0},
+        '{"bad range", END_BAD_RANGE, read_d0, REG_SIZE, 0, 1'b0},
+        '{"not spare", END_NOT_SPARE, erase_element(1'b0, 8'h76), REG_SIZE, -1, 1'b1},
+        '{"zero to one", END_ZERO_TO_ONE, program_d3, REG_SIZE, -1, 1'b0}
+    };
+
+    foreach (cases[i]) begin
+      bit      [31:0] words   [$];
+      bit      [31:0] word;
+      pin_op_t        expected[$];
+      int             target;
+
+      $display("refusal class %0d: %s", i + 1, cases[i].name);
+      prepare(1'b0);
+      if (cases[i].no_spare) for (int m = 0; m < N_MACROS; m++) write_spare(m, 64'd0);
+
+      // A taken branch skips the erase, so any macro access is a fault
+      config_words(words, 'hF, 1'b0, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+      if (cases[i].value >= 0) words.push_back(ins_write_reg(cases[i].register, cases[i].value));
+      add_element(words, cases[i].refused);
+      target = words.size() + 4;
+      words.push_back(ins_branch_fail(target));
+      add_element(words, erase_element(1'b0, 8'h7E));
+      words.push_back(ins_end());
+      words.push_back(ins_end());
+      load_program(words);
+
+      sys_command(SYS_START, 0, 1, 32'd0);
+      wait_done_or_halted(50_000);
+      check(done === 1'b1 && halted === 1'b0, $sformatf("%s: controller not done", cases[i].name));
+      check(fail === 1'b1, $sformatf("%s: o_fail low after a refused element", cases[i].name));
+      sys_status(word);
+      check(word[SYS_DONE] && word[SYS_FAIL] && word[SYS_ERROR_SET+:4] == 4'hF &&
+              word[SYS_INCOMPLETE+:4] == 0, $sformatf(
+            "%s: system STATUS %08h", cases[i].name, word));
+
+      for (int m = 0; m < N_MACROS; m++) begin
+        wrapper_read(m, REG_STATUS, word);
+        check(
+            word[STATUS_FINISH] && word[STATUS_ERROR] && !word[STATUS_BUSY] &&
+              !word[STATUS_HALTED] && word[STATUS_END_CODE+:4] == cases[i].code,
+            $sformatf("%s: wrapper %0d STATUS %08h, end code %0d expected", cases[i].name, m, word,
+                      cases[i].code));
+        wrapper_read(m, REG_ELEMENT, word);
+        check(word == 32'(cases[i].refused), $sformatf(
+              "%s: wrapper %0d ELEMENT %08h", cases[i].name, m, word));
+        check(cells[m].op_log.size() == 0, $sformatf(
+              "%s: macro %0d saw %0d ops", cases[i].name, m, cells[m].op_log.size()));
+      end
+
+      // The lock is released, so the next element runs
+      words.delete();
+      config_words(words, 'hF, 1'b0, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+      add_element(words, read_ones);
+      words.push_back(ins_end());
+      load_program(words);
+      predict_element(read_ones, 0, SECTORS, expected);
+      sys_command(SYS_START, 0, 1, 32'd0);
+      wait_done_or_halted(50_000);
+      check(done === 1'b1 && fail === 1'b0, $sformatf(
+            "%s: next element did not end done and clean", cases[i].name));
+      for (int m = 0; m < N_MACROS; m++) check_ops(m, expected);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: block reset under functional reads, and accesses just after it
+  // ---------------------------------------------------------------------------
+  int reset_edges;
+  int reset_reads;
+
+  always @(posedge clk) if (rst_n === 1'b0) reset_edges++;
+
+  // The count of reset edges is taken after the last edge, to avoid a race
+  // with the counter
+  task automatic ahb_read_at(int macro, addr_t word, output bit okay, output bit [71:0] data,
+                             output bit met_reset, output bit locked_window);
+    int edges;
+    @(negedge clk);
+    hsel          = 1'b1;
+    htrans        = 2'b10;
+    hwrite        = 1'b0;
+    haddr         = {10'd0, 2'(macro), word, 3'd0};
+    edges         = reset_edges;
+    locked_window = wrapper_locked[macro];
+    do @(posedge clk); while (hreadyout !== 1'b1);
+    #1;
+    locked_window |= wrapper_locked[macro];
+    hsel   = 1'b0;
+    htrans = 2'b00;
+    do @(posedge clk); while (hreadyout !== 1'b1);
+    okay = (hresp === 1'b0);
+    data = {hrdata_check, hrdata};
+    #1;
+    met_reset = reset_edges != edges;
+    ahb_reads++;
+  endtask
+
+  task automatic read_across_reset(int macro, addr_t word);
+    bit        okay;
+    bit [71:0] data;
+    bit [71:0] expected;
+    bit        met_reset;
+    bit        locked_window;
+    bit        spare_sector;
+    ahb_read_at(macro, word, okay, data, met_reset, locked_window);
+    if (met_reset) begin
+      reset_reads++;
+      check(!okay, $sformatf("AHB read macro %0d word %05h met reset and got OKAY", macro, word));
+      return;
+    end
+    spare_sector = spare[macro][int'(word)>>OFFSET_BITS];
+    if (okay) begin
+      expected = cells[macro].peek(word, MARGIN_NORMAL);
+      check(data === expected, $sformatf(
+            "AHB read macro %0d word %05h: %018h, model %018h", macro, word, data, expected));
+    end else begin
+      ahb_errors++;
+      check(spare_sector && locked_window, $sformatf(
+            "AHB read macro %0d word %05h: ERROR on a non-spare sector or an unlocked macro",
+            macro,
+            word
+            ));
+    end
+  endtask
+
+  task automatic reset_traffic_loop();
+    while (traffic_on) begin
+      repeat ($urandom_range(3)) @(negedge clk);
+      read_across_reset($urandom_range(N_MACROS - 1), addr_t'($urandom_range(WORDS - 1)));
+    end
+  endtask
+
+  // Reset in cycles base .. base+length-1, address phase in cycle base+delta
+  task automatic reset_with_read(int length, int delta, bit expect_error);
+    longint unsigned base = cycle + 8;
+    addr_t           word = addr_t'(((SECTORS - 1) << OFFSET_BITS) | (length + delta + 8));
+    bit              okay;
+    bit       [71:0] data;
+    bit              met_reset;
+    bit              locked_window;
+    fork
+      begin
+        wait (cycle == base);
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (length) @(negedge clk);
+        rst_n = 1'b1;
+      end
+      begin
+        wait (cycle == base + longint'(delta));
+        ahb_read_at(1, word, okay, data, met_reset, locked_window);
+      end
+    join
+    check(okay == !expect_error, $sformatf(
+          "reset of %0d cycles, address phase at %0d: %s, expected %s",
+          length,
+          delta,
+          okay ? "OKAY" : "ERROR",
+          expect_error ? "ERROR" : "OKAY"
+          ));
+    if (okay)
+      check(data === cells[1].peek(word, MARGIN_NORMAL), $sformatf(
+            "read at %0d around a reset of %0d cycles: data %018h", delta, length, data));
+    foreach (spare[m]) spare[m] = '0;
+    repeat (T_HV + 2) @(negedge clk);
+  endtask
+
+  // A command whose valid rises in the first cycle with i_rst_n high
+  task automatic sys_after_reset(logic [3:0] cmd, int wrapper, int addr, output bit rsp_error,
+                                 output bit [31:0] rdata);
+    int edges;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n       = 1'b1;
+    sys_valid   = 1'b1;
+    sys_cmd     = cmd;
+    sys_wrapper = 2'(wrapper);
+    sys_addr    = 8'(addr);
+    sys_wdata   = 32'd0;
+    edges       = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (sys_ready !== 1'b1 && edges < 64);
+    check(sys_ready === 1'b1, $sformatf("command %0d after reset never accepted", cmd));
+    $display("command %0d, valid from the first cycle after reset, accepted at edge %0d after it",
+             cmd, edges);
+    #1;
+    sys_valid = 1'b0;
+    while (sys_rsp_valid !== 1'b1) @(posedge clk);
+    rsp_error = sys_rsp_error;
+    rdata     = sys_rdata;
+    @(negedge clk);
+    foreach (spare[m]) spare[m] = '0;
+  endtask
+
+  task automatic test_reset_traffic();
+    bit       [31:0] words      [       $];
+    bit       [31:0] word;
+    bit              rsp_error;
+    pin_op_t         expected   [       $];
+    element_t        program_d0;
+    int              frozen     [N_MACROS];
+    int              resets;
+
+    if (!$value$plusargs("RESETS=%d", resets)) resets = 4;
+    cycle_limit = cycle + 1_000_000;
+    program_d0 = element(1'b0, 2, OP_READ1, OP_PROGRAM, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 2);
+    config_words(words, 'hF, 1'b0, SECTORS - 1, 64, 32);
+    add_element(words, erase_element(1'b0, 1));
+    add_element(words, program_d0);
+    words.push_back(ins_end());
+
+    // Resets at random points of a program with reads going on
+    reset_reads = 0;
+    for (int n = 0; n < resets; n++) begin
+      int length = $urandom_range(5, 2);
+      int delay = $urandom_range(4000, 150);
+      prepare(1'b0);
+      foreach (cells[m]) cells[m].set_widths(64, SOFT_WIDTH, 32 * (ERASE_PRESCALE + 1));
+      for (int m = 0; m < N_MACROS; m++) write_spare(m, 64'h7);
+      load_program(words);
+      traffic_on = 1'b1;
+      fork
+        reset_traffic_loop();
+      join_none
+      sys_command(SYS_START, 0, 1, 32'd0);
+      repeat (delay) @(negedge clk);
+      $display("reset %0d: %0d cycles, %0d cycles after START", n, length, delay);
+      rst_n = 1'b0;
+      repeat (length) @(negedge clk);
+      check(done === 1'b0 && fail === 1'b0 && halted === 1'b0, "level outputs high in reset");
+      rst_n = 1'b1;
+      foreach (spare[m]) spare[m] = '0;
+      repeat (T_HV + 2) @(negedge clk);
+      foreach (cells[m]) begin
+        cells[m].close_pending();
+        frozen[m] = cells[m].op_log.size();
+      end
+
+      // Reads go on after the reset, and no test op reaches a macro
+      repeat (300) @(negedge clk);
+      traffic_on = 1'b0;
+      wait fork;
+      for (int m = 0; m < N_MACROS; m++)
+        for (int i = frozen[m]; i < cells[m].op_log.size(); i++)
+          check(cells[m].op_log[i].kind == FLASH_READ && cells[m].op_log[i].margin == MARGIN_NORMAL,
+                $sformatf("macro %0d: test op after the reset: %s", m,
+                          cells[m].op_log[i].to_string()));
+      sys_status(word);
+      check(word[3:0] == 0, $sformatf("system STATUS %08h after a reset in mid-program", word));
+      check_spare(2, 64'd0);
+    end
+    $display("%0d of %0d AHB reads met a reset", reset_reads, ahb_reads);
+    check(reset_reads > 0, "no AHB read met a reset");
+
+    // Address phase and data phase against both edges of the reset
+    for (int length = 2; length <= 4; length += 2) begin
+      reset_with_read(length, -(L_IDLE + 1), 1'b0);
+      reset_with_read(length, -L_IDLE, 1'b1);
+      reset_with_read(length, -1, 1'b1);
+      reset_with_read(length, 0, 1'b1);
+      reset_with_read(length, length - 1, 1'b1);
+      reset_with_read(length, length, 1'b0);
+    end
+
+    // System port commands in the first cycle after a reset
+    sys_after_reset(SYS_READ_SPARE, 2, 0, rsp_error, word);
+    check(!rsp_error && word == 0, $sformatf(
+          "READ_SPARE after reset: error %0d data %08h", rsp_error, word));
+    sys_after_reset(SYS_WRAPPER_READ, 1, int'(REG_PROG_WIDTH), rsp_error, word);
+    check(!rsp_error && word == PROG_WIDTH_RESET, $sformatf(
+          "WRAPPER_READ PROG_WIDTH after reset: error %0d data %08h", rsp_error, word));
+    sys_after_reset(SYS_STATUS, 0, 0, rsp_error, word);
+    check(!rsp_error && word[3:0] == 0, $sformatf(
+          "STATUS after reset: error %0d data %08h", rsp_error, word));
+
+    // A wrapper read right after a link reset
+    sys_command(SYS_WRAPPER_WRITE, 3, REG_PROG_WIDTH, 32'd77);
+    sys_command(SYS_LINK_RESET, 3, 0, 32'd0);
+    wrapper_read(3, REG_PROG_WIDTH, word);
+    check(word == PROG_WIDTH_RESET, $sformatf("PROG_WIDTH %0d right after a link reset", word));
+
+    // A full program after all this
+    prepare(1'b0);
+    for (int m = 0; m < N_MACROS; m++) write_spare(m, 64'h7);
+    words.delete();
+    config_words(words, 'hF, 1'b0, SECTORS - 1, PROG_WIDTH, ERASE_WIDTH);
+    add_element(words, erase_element(1'b0, 1));
+    add_element(words, program_d0);
+    words.push_back(ins_end());
+    load_program(words);
+    predict_element(erase_element(1'b0, 1), 0, SECTORS - 1, expected);
+    predict_element(program_d0, 0, SECTORS - 1, expected);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(200_000);
+    check(done === 1'b1 && fail === 1'b0, "program after the resets not done and clean");
+    for (int m = 0; m < N_MACROS; m++) check_ops(m, expected);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1488,6 +1823,8 @@ module tb_dedicated_top #(
       "spare_lock":        test_spare_lock();
       "ahb_traffic":       test_ahb_traffic();
       "system_port":       test_system_port();
+      "refusal_classes":   test_refusal_classes();
+      "reset_traffic":     test_reset_traffic();
       default:             error($sformatf("unknown test %s", test));
     endcase
 
