@@ -12,13 +12,15 @@ Zarautz-MBIST design review
 
 The plan was reviewed before design work by readers who had no part in it.
 Each row below is a case that they worked through the plan and showed to
-fail, the fix that was made, and the test or run that covers it.
+fail, the fix that was made, and the test or run that covers it. Tests are
+named as they are registered, proofs by their formal job, and protocol models
+by name.
 
 The findings are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 34 8 30 24
+   :widths: 4 30 8 30 28
 
    * - #
      - Failing case
@@ -28,73 +30,73 @@ The findings are listed below.
    * - 1
      - Dedicated variant in halt mode: a wrapper halts, finish stays low, and the controller waits forever while the system port cannot reach the link
      - High
-     - Per-wrapper halted line. The controller's wait ends in a halted state, the system port reads the wrapper and sends continue or abort, and RESUME returns to the wait
-     - controller_halt, controller_top_halt, dedicated_halt_continue, dedicated_halt_abort
+     - A halted line per wrapper. The controller's wait ends in a halted state, the system port reads the wrapper and sends continue or abort over the link, and RESUME returns to the wait
+     - dedicated_halt_continue and dedicated_halt_continue_tacc4 (fail on wrapper 2 of four: the controller halts, ERR is read over the link, continue and RESUME, the program completes), dedicated_halt_abort (the same with abort), controller_halt, controller_top_halt
    * - 2
-     - A refused element produces no result record, so the lock is never released and finish never rises
+     - A refused element produces no result record, so the lock is never released and finish never rises, which hangs the controller too
      - High
-     - A refusal pushes one end record with its code, and finish and error rise
-     - march_decoder_refusal_* (each class), top_refusals, controller_refused, dedicated_refused_broadcast (broadcast refused by one wrapper)
+     - A refusal pushes one end record with its code, so finish and error rise and the lock is released
+     - top_refusals (each of the seven classes in the shared variant), dedicated_refusal_classes (each class through the controller: finish and error on every wrapper, the end code, no macro access, BRANCH_FAIL taken, the next element runs), dedicated_refused_broadcast (an element refused by one wrapper of four), march_decoder_refusal_* (each class and their priority), controller_refused
    * - 3
-     - In halt mode the stopping point depends on functional traffic
+     - In halt mode the point where an element stops, and whether the program after a failing read runs, depends on functional traffic
      - High
-     - In halt mode an op is issued only after the verdict of the op before it
-     - top_traffic_compare (continue and halt, with and without traffic), top_halt_traffic, protocol model result_stream
+     - In halt mode an op is issued only after the verdict of the op before it, and a fail on the last op halts before finish
+     - top_traffic_compare and top_traffic_compare_s2 (the same faults with and without AHB traffic, continue and halt mode: identical test op stream, ERR registers at each halt, end status, log and histogram), top_halt_traffic and top_halt_traffic_s2 (identical op stream and ERR_ADDR at each halt), top_down_last_fail (a fail on the last op of a down element halts before finish), protocol model result_stream (make model)
    * - 4
-     - Served functional reads add read stress to test cells
+     - Served functional reads add read stress to test cells, so read-disturb results depend on traffic
      - Medium
-     - AHB ERROR for reads of spare sectors of a macro whose WIR is locked
-     - top_spare_reads, top_spare_locked, func_arbiter_spare
+     - AHB ERROR for reads of spare sectors of a macro whose WIR is locked, running or halted. Other sectors are served
+     - top_spare_reads (reads of spare and other sectors during erase, read-program, program, read and mass erase elements and during two halts), top_halt (spare and other sectors of a halted macro), dedicated_halt_continue (spare sector of the halted macro), func_arbiter_spare
    * - 5
-     - The macro protocol makes every pulse end an error, and a read during a suspend looks like two outstanding operations
+     - The macro protocol rule makes every pulse end and every suspend an error, and a read during a suspend looks like two outstanding operations
      - Medium
-     - Legal transitions listed, a suspended erase is parked, a preempt in the last pulse cycle ends the pulse
-     - flash_model_protocol, top_erase_last_cycle, top_pulse_end_reads, func_arbiter_final_pulse_cycle, pulse time checks in top_traffic_compare and top_read_latency
+     - Legal transitions listed. A suspended erase is parked and is not outstanding, and a preempt in the last cycle of a pulse lets the pulse end
+     - flash_model_protocol, the macro model's protocol assertions in every test with a macro, top_erase_last_cycle and top_erase_last_cycle_tacc4 (read address phase from three cycles before to two after the last erase pulse cycle), top_pulse_end_reads and top_pulse_end_reads_tacc4 (program, soft-program and erase: time under pulse equals the width), func_arbiter_final_pulse_cycle, pulse time checks in top_traffic_compare and top_read_latency
    * - 6
-     - Back-to-back reads have no pin protocol
+     - Back-to-back reads have no pin protocol, so read held high with a new address gives stale data or an error
      - Medium
      - A read starts on each edge with read high after a low cycle or after T_ACC cycles
-     - flash_model_read_timing, sequencer_read_back_to_back, top_read_rate
+     - top_read_rate, top_read_rate_tacc3 and top_read_rate_tacc4 (read-only element on alternating data: one read every T_ACC cycles, no false fail, then fails exactly on the inverted words), sequencer_read_back_to_back, flash_model_read_timing
    * - 7
-     - Abort, timeout or link reset leave busy high while the wrapper looks idle
+     - Abort, timeout or link reset leave busy high while the wrapper looks idle, so the next AHB read, or an abort during a functional read, breaks the macro protocol
      - High
-     - Every access waits for busy low, the sequencer changes pins only while it owns the macro, and abort waits for busy low
-     - top_abort_held_erase, top_stuck_busy, top_timeout, sequencer_watchdog, wrapper_serial_link_reset
+     - Every access waits for busy low, the sequencer changes pins only while it owns the macro, finish after an abort waits for busy low, and the link reset is defined
+     - top_abort_held_erase and top_abort_held_erase_s2, top_stuck_busy, dedicated_stuck_busy, top_timeout, sequencer_watchdog, dedicated_link_reset (link reset in a program pulse, AHB read in the first cycle after it), wrapper_serial_link_reset_pulse
    * - 8
-     - A reset in mid-transfer completes an AHB read or an APB write as OKAY
+     - A reset in mid-transfer completes an AHB read or an APB write as OKAY with nothing behind it
      - High
-     - Transfers that meet reset end in AHB ERROR or PSLVERR
-     - top_reset_ports, top_reset_traffic, func_arbiter_reset_address_phase, func_arbiter_reset_data_phase, func_arbiter_first_cycle_after_reset, apb_regs_directed_rand
+     - Transfers that meet the reset end in AHB ERROR or PSLVERR. The flops that track them are loaded every cycle
+     - top_reset_ports, top_reset_ports_tacc4 and top_reset_ports_rinit (AHB data phase meeting reset, address phase in the last reset cycle, APB writes in reset, APB and AHB accesses in the first cycle after it), top_reset_traffic, dedicated_reset_traffic, dedicated_reset_traffic_s2 and dedicated_reset_traffic_tacc4 (the dedicated top: reads under a reset, both edges of the reset, a system port command in the first cycle after it), dedicated_link_reset (AHB read in the first cycle after a link reset), wrapper_serial_link_reset (link access in the first cycle after a link reset), func_arbiter_reset_address_phase, func_arbiter_reset_data_phase, func_arbiter_first_cycle_after_reset, apb_regs_directed_rand
    * - 9
-     - Full log in continue mode: ERR is overwritten between reads, and a saturating counter contradicts the no-lost-fail count
+     - Full log in continue mode: ERR_ADDR and ERR_DATA are overwritten between APB reads, and a saturating overflow counter contradicts the no-lost-fail count
      - Medium
-     - ERR snapshot on an ERR_ADDR read, 24-bit overflow counter cleared with the log, sticky saturated flag
-     - top_full_log, result_diag_full_log, result_diag_saturation
+     - ERR snapshot on an ERR_ADDR read, a 24-bit overflow counter cleared with the log, and a sticky saturated flag
+     - top_full_log and top_full_log_s2 (stuck bit line in continue mode, 64 fails with the log full and ERR read during the fails: log pushes plus overflow equal the predicted fails), result_diag_full_log, result_diag_saturation
    * - 10
-     - A repaired over-erase leaves only information, so over-erase faults are never detected
+     - A repaired over-erase leaves only an informational record, so over-erase faults are never detected, which caps detection near 86%
      - High
-     - OVER_ERASE_REPAIRED is logged like a fail and counts as a detection, without error or halt
-     - top_over_erase, campaign_shared
+     - OVER_ERASE_REPAIRED is logged like a fail and counts as a detection, and raises neither error nor halt
+     - top_over_erase (one over-erased cell in halt mode: one REPAIRED record, no error, no halt), campaign_shared (any record counts as a detection)
    * - 11
      - Gate erase disturb with victim and aggressor in one word cannot be sensitized under the 0-to-1 refusal
      - Medium
-     - None in the design. The fault model draws erase-disturb victims outside the aggressor word, and the flash model section says why
-     - flash_model_fault_draw, campaign_shared
+     - None in the design, because a legal program either pulses a programmed cell again or finds it erased, so such a victim cannot exist. The fault model draws erase-disturb victims outside the aggressor word, and the Flash macro model document says why (section 5, Faults)
+     - flash_model_fault_draw (no gate erase-disturb victim in the aggressor word over 500 draws), campaign_shared
    * - 12
-     - Dedicated halt: the locked WIR leaves only status on the link
+     - Dedicated halt: the locked WIR leaves only the status register on the link, so the failing address and data cannot be read
      - Medium
-     - Control WDR with a read address chooses the register of the next capture while locked
-     - wrapper_serial_control_locked, controller_top_halt
+     - The control WDR carries a read address that chooses the register of the next capture while locked
+     - dedicated_halt_continue (STATUS, ELEMENT, ERR_ADDR, ERR_DATA0 to 2 and the log head read over the link while halted, WIR unchanged), wrapper_serial_control_locked, controller_top_halt
    * - 13
-     - 2,000 campaign runs at nominal erase widths take hours
+     - 2,000 campaign runs at nominal erase widths take hours, far past CI
      - Medium
-     - Pulse time counted in units of the configured width, campaign at scaled widths
-     - flash_model_width_scaling, campaign_width_scaling, campaign_width_scaling_sa
+     - The model counts pulse time in units of the configured width, the campaign runs at scaled widths, and the run-time target uses nominal widths
+     - campaign_width_scaling and campaign_width_scaling_sa (one fault run at nominal and at scaled widths gives the same records), flash_model_width_scaling
    * - 14
-     - The program verify compares bits meant to stay 1
+     - The program verify compares bits meant to stay 1, so a disturbed 1 bit burns every pulse
      - Low
-     - Only the bits that D programs are verified
-     - top_prog_disturb, sequencer_program_multi
+     - Only the bits that D programs are verified, and the March reads check the rest
+     - top_prog_disturb (program disturb on an inhibited bit of the programmed word: every program passes on one pulse, the next read finds the fail), sequencer_program_multi
 
 2 Second review
 ===============
@@ -106,7 +108,7 @@ The cases are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 34 8 30 24
+   :widths: 4 30 8 30 28
 
    * - #
      - Failing case
@@ -117,32 +119,32 @@ The cases are listed below.
      - A macro with busy stuck high hangs the command that the watchdog should end
      - High
      - Fixed. A timeout ends the command at once with end code TIMEOUT, and the next access to the macro waits for busy low
-     - top_stuck_busy, sequencer_watchdog, dedicated_stuck_busy
+     - top_stuck_busy (the command ends within the watchdog, the next command on that macro times out with no pin activity), dedicated_stuck_busy, sequencer_watchdog
    * - 2
      - A link reset during a parked erase corrupts a functional read
      - High
      - Fixed. A functional read on a parked erase drives its own copies of erase, mass erase and suspend, and after a link reset the port ends the erase itself and waits for busy low before it returns the pins
-     - func_arbiter_link_reset_read_in_flight, func_arbiter_link_reset_read_start, func_arbiter_link_reset_random, dedicated_link_reset_parked
+     - func_arbiter_link_reset_read_in_flight, func_arbiter_link_reset_read_start, func_arbiter_link_reset_random and their other builds, dedicated_link_reset_parked (read data checked against the macro model)
    * - 3
      - A control access that meets the end of an element overwrites a configuration register
      - High
      - Fixed. The control WDR has its own select line, independent of the lock, held from capture to update
-     - wrapper_serial_control_meets_end
+     - wrapper_serial_control_meets_end (element ends swept across control accesses, no configuration write)
    * - 4
      - The spare map can change under a running destructive element
      - High
      - Fixed. A spare map write for a locked macro, halted included, is refused with PSLVERR or an error response
-     - top_spare_locked, controller_sys_port, dedicated_spare_lock
+     - top_spare_locked (running program, running erase and halted), dedicated_spare_lock, controller_sys_port
    * - 5
      - A link reset leaves the controller waiting for a command that no longer exists
      - High
      - Fixed. A link reset removes the wrapper from the selected set, ends the wait and sets incomplete and fail
-     - controller_link_reset, controller_top_link_reset, dedicated_link_reset, dedicated_link_reset_sweep
+     - controller_link_reset, controller_top_link_reset, dedicated_link_reset, dedicated_link_reset_sweep (link reset swept over a whole program)
    * - 6
      - Reset changes the macro address and data while high voltage is still discharging
      - Medium
      - Fixed. Reset lowers read, program and erase at once and holds suspend, address, data and margin until busy is low
-     - top_reset_recovery, top_reset_pulses, sequencer_reset
+     - top_reset_recovery (reset in every cycle of a program pulse, its recovery and a suspend recovery), top_reset_pulses and top_reset_pulses_s2, sequencer_reset, the pin checks of both top-level testbenches in every reset
 
 3 Changes found during design
 =============================
@@ -150,9 +152,11 @@ The cases are listed below.
 Writing the protocol models and the tests showed the faults below in the
 design as planned. Each was fixed, and its test stays in the suite.
 
+The faults are listed below.
+
 .. list-table::
    :header-rows: 1
-   :widths: 4 34 8 30 24
+   :widths: 4 30 8 30 28
 
    * - #
      - Failing case
@@ -163,17 +167,17 @@ design as planned. Each was fixed, and its test stays in the suite.
      - A yield at the end of a pulse would move the macro address to the functional port during high-voltage recovery
      - Medium
      - The functional port's address and margin flops follow the test channel while the test owns the macro
-     - top_read_latency, protocol model preempt
+     - top_read_latency (every test state under reads, with the macro model's protocol assertions), protocol model preempt (make model)
    * - 2
      - Reset cuts a functional read short, which the protocol called an error
      - Low
      - Lowering read ends an access without data and is legal
-     - top_reset_ports, protocol model preempt
+     - top_reset_ports, dedicated_reset_traffic, protocol model preempt (make model)
    * - 3
      - Changing MACRO moved the wrapper's pins onto a macro that was busy or being read
      - High
      - The channel moves to a new macro only after a cycle with its busy and preempt low, and a macro it leaves keeps its pins
-     - top_macro_switch, top_stuck_busy
+     - top_macro_switch (twelve moves under back-to-back reads), top_stuck_busy (move away from a macro with busy stuck high)
    * - 4
      - A LOG_ADDR read right after a pop returned the popped record
      - Medium
@@ -190,12 +194,16 @@ design as planned. Each was fixed, and its test stays in the suite.
 
 The APB setup-phase decode, the range of T_ACC, the ROM March over every
 background and the reduced layout of the dedicated build were reviewed in the
-same way by a reader who had no part in them. The cases below are what that
-review showed, with the outcome of each.
+same way by a reader who had no part in them. Rows 1 to 7 below are what that
+review showed, with the outcome of each. Rows 8 and 9 come from checking the
+tests of every row in this document and the reset cases of the requirements
+against the specification.
+
+The cases are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 34 8 30 24
+   :widths: 4 30 8 30 28
 
    * - #
      - Failing case
@@ -210,8 +218,8 @@ review showed, with the outcome of each.
    * - 2
      - An APB access phase meets reset after a setup phase out of reset
      - Medium
-     - No fault: PSLVERR already follows the reset in the same cycle and the write is blocked. The specification now says so
-     - apb_regs_directed_rand, top_reset_ports
+     - No fault, because PSLVERR already follows the reset in the same cycle and the write is blocked. The specification now says so
+     - apb_regs_directed_rand, top_reset_ports (access phase in the first and in the last reset cycle)
    * - 3
      - The WIR lock changes between the setup and access phases of a configuration write, NEW_COMMAND or spare map write
      - Low
@@ -231,12 +239,22 @@ review showed, with the outcome of each.
      - Dedicated variant: a link reset during the recovery of an erase suspend lowers the erase again, and the waiting read takes L_idle + 5
      - Medium
      - Fixed. The functional port copies erase, mass erase and suspend from the edge after the preempt finds the erase suspended, keeps them through its reads, and lowers a dropped erase after its own reads or when its claim ends
-     - func_arbiter_link_reset_suspend_recovery (T_ACC 2, 3 and 4), formal func_arbiter and read_latency
+     - func_arbiter_link_reset_suspend_recovery, func_arbiter_wide_link_reset_suspend_recovery and func_arbiter_t_acc_4_link_reset_suspend_recovery (T_ACC 2, 3 and 4), formal func_arbiter and read_latency
    * - 7
      - Backgrounds D6 and D7 with their inverses would need more elements than the 64-word ROM holds
      - High
-     - No fault in the program as built: programs are chained where the content rule allows (~D6 then D7, ~D7 then D6 and D0), and the ROM runs with the pulse settings held in each wrapper, so 28 elements fit in 61 words
+     - No fault in the program as built. Programs are chained where the content rule allows (~D6 then D7, ~D7 then D6 and D0), and the ROM runs with the pulse settings held in each wrapper, so 28 elements fit in 61 words
      - controller_top_rom, dedicated_rom_run_time, dedicated_campaign_share, make campaign
+   * - 8
+     - The dedicated top had no test of the block reset under functional reads, of AHB transfers meeting either edge of that reset, or of a system port command in the first cycle after it, and the refusal classes other than NOT_SPARE were not run through the controller
+     - Medium
+     - Tests added. No design fault was found
+     - dedicated_reset_traffic, dedicated_reset_traffic_s2, dedicated_reset_traffic_tacc4, dedicated_refusal_classes
+   * - 9
+     - A wrapper of the dedicated variant refuses MACRO 1 with BAD_MACRO, although the top has four macros and the specification refuses only MACRO at or above N_MACROS
+     - Low
+     - Open. The specification must say that each wrapper of the dedicated variant serves its own macro only, as index 0
+     - dedicated_refusal_classes (checks the refusal as built)
 
 The review also worked the cases below and found that they hold: back-to-back
 APB transfers with no idle cycle, a pop, clear or continue followed at once by
@@ -253,7 +271,7 @@ The read latency proofs and the gate-level runs showed the faults below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 34 8 30 24
+   :widths: 4 30 8 30 28
 
    * - #
      - Failing case
