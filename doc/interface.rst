@@ -34,11 +34,11 @@ Tests use small macros, for example 4 sectors of 8 rows of 4 words.
 Parameter      Default Meaning
 ============== ======= ======================================================
 N_MACROS       4       Number of flash macros (1 to 4)
-SECTOR_BITS    6       Sector address bits (64 sectors)
+SECTOR_BITS    6       Sector address bits (1 to 6, 64 sectors)
 ROW_BITS       7       Row (word line) address bits per sector
 COL_BITS       4       Column address bits per row
 T_ACC          2       Macro read access time in cycles (2 to 4)
-WATCHDOG_LIMIT 1024    Busy watchdog limit in cycles
+WATCHDOG_LIMIT 1024    Busy watchdog limit in cycles (at least 2)
 ============== ======= ======================================================
 
 Both tops refuse a T_ACC outside its range at elaboration, because the
@@ -48,9 +48,9 @@ macro needs at least 2.
 A word address is {sector, row, column} in the low
 SECTOR_BITS + ROW_BITS + COL_BITS bits of the 17-bit address. Unused high bits
 are zero. The offset of a word inside its sector has n = ROW_BITS + COL_BITS
-bits, and n must be 2 to 11. A cell shares its word line with the other words
-of its row, and its bit line with the same bit of the same column in the
-other rows of its sector.
+bits. ROW_BITS and COL_BITS are at least 1, and n must be 2 to 11. A cell
+shares its word line with the other words of its row, and its bit line with
+the same bit of the same column in the other rows of its sector.
 
 2 Flash macro port
 ==================
@@ -126,17 +126,18 @@ cycle before, and during an access.
 
 An erase with erase and suspend high and busy low is parked. It is not an
 outstanding operation, reads are allowed and the address may change. The
-erase resumes when the address is back on the erased sector and suspend is
-lowered. A program pulse that is lowered early and raised again with the same
-address and data continues the same pulse. The macro adds up the time each
-cell spends under a pulse in units of the configured width.
+erase resumes when suspend is lowered with the address back at the value it
+had when erase rose. A program pulse that is lowered early and raised again
+with the same address and data continues the same pulse. The macro adds up
+the time each cell spends under a pulse in units of the configured width.
 
 At most one macro operation is outstanding per macro. A read is never
 started during a pulse or recovery, and two pulses never overlap.
 
-Every output of the block on the macro port comes from a flop, or from a
-two-input multiplexer of flops with a flop select (the functional pin mux of
-section 8.3).
+Every output of the block on the macro port is driven from flops, through
+multiplexers whose selects are decoded from flops (the test channel routing
+of section 7.4 and the functional pin mux of section 8.3). No input of the
+block reaches a macro pin in the same cycle.
 
 3 March elements
 ================
@@ -185,7 +186,7 @@ at least one pattern. Pattern 7 has ones only in bits 64 to 71.
 An element walks the sectors of its range in ascending order when up, and
 in descending order when down. Inside each sector it visits the 2^n offsets
 k(0), k(1), ... k(2^n - 1) of the counting mode when up, and exactly the
-reverse sequence when down.
+reverse sequence when down. The offset sequence of each mode is given below.
 
 =========== ===============================================================
 Mode        Offset sequence
@@ -214,8 +215,9 @@ k[ROW_BITS +: COL_BITS]. In column-fast order the column is k[COL_BITS-1:0]
 and the row is k[COL_BITS +: ROW_BITS]. The address is {sector, row, column}.
 
 An erase element visits only the base address {sector, 0, 0} of each sector
-of the range, in sector order. A mass erase element is a single erase at
-address 0 with erase_mass set. Its range is still checked (section 3.4).
+of the range, in the sector order of its direction. A mass erase element is
+a single erase at address 0 with erase_mass set. Its range is still checked
+(section 3.4).
 
 3.4 Refusals
 ------------
@@ -267,9 +269,9 @@ refused element leaves the content unchanged apart from the range rule above.
 --------
 
 A read op reads one word with the normal reference and passes the word to
-diagnosis, which compares it with the expected word. Reads of an element,
-and the reads of verify sweeps, are issued back to back, one every T_ACC
-cycles.
+diagnosis, which compares it with the expected word. The reads of verify
+sweeps, and in continue mode the reads of an element (section 5.4), are
+issued back to back, one every T_ACC cycles.
 
 4.2 Program
 -----------
@@ -280,8 +282,8 @@ that D programs and that still read 1 are the unverified bits U. When U is
 empty the op passes. Otherwise, when the pulse count has reached the program
 maximum, the op fails. Otherwise a new pulse is applied with write data ~U,
 which programs only the unverified bits. Bits that D leaves at 1 are not
-verified; the March reads check them. The op always produces one program
-record with the pulse count.
+verified; the March reads check them. Unless it is cut short (section 4.4),
+the op produces one program record with the pulse count.
 
 4.3 Erase
 ---------
@@ -301,22 +303,27 @@ After a clean erase-verify sweep, the same words are swept with the
 over-erase reference. A word that is not all ones is logged as
 OVER_ERASE_REPAIRED and soft-programmed on its over-erased bits for
 SOFT_WIDTH cycles, then read again with the over-erase reference. The write
-data of each soft-program pulse is the latest over-erase read of the word. This repeats until the word reads all ones or the soft-program
-count reaches its maximum, which gives an OVER_ERASE fail. The sweep then
-continues with the next word.
+data of each soft-program pulse is the latest over-erase read of the word.
+This repeats until the word reads all ones or the soft-program count reaches
+its maximum, which gives an OVER_ERASE fail. The sweep then continues with
+the next word.
 
 4.4 Access rules
 ----------------
 
 Every access and pulse waits for busy low, the first op of a command
-included. The busy watchdog ends a wait longer than WATCHDOG_LIMIT cycles:
-the op fails with TIMEOUT, the strobes are lowered, the remaining ops are
-dropped, and the command ends at once with end code TIMEOUT, without waiting
-for busy. The next command's first access waits for busy low again.
+included. The busy watchdog ends a wait in the WATCHDOG_LIMIT-th consecutive
+cycle with busy high: the op fails with TIMEOUT, the strobes are lowered, the
+remaining ops are dropped, and the command ends at once with end code
+TIMEOUT, without waiting for busy. The count restarts whenever the test
+channel yields to the functional port. The next command's first access
+waits for busy low again.
 
 Abort (CONTROL) ends the command. A pulse in progress is lowered, a
 suspended erase keeps suspend high until busy is low, a test read in flight
-completes, and the command ends with end code ABORTED once busy is low.
+completes, and the command ends with end code ABORTED once busy is low. The
+wait for busy low is under the busy watchdog too, and when it expires the
+abort ends with a TIMEOUT fail and end code TIMEOUT instead.
 An op cut short by the abort gives no record, so a program whose verify
 read meets the abort is not counted in the histogram. When
 the functional port holds the macro during a suspended erase, the abort takes
@@ -369,9 +376,10 @@ counter at its maximum leaves it there and sets the sticky saturated flag, so
 the flag means that at least one fail was not counted. Every fail is logged
 or counted exactly once, so log pushes plus overflow increments equal fails
 while the flag is clear. The LOG registers read 0 while the log is empty.
-ERR_ADDR and ERR_DATA hold the most recent fail, logged or counted. Error
-rises at most 8 cycles after the failing data is valid at the macro pins,
-with ERR_ADDR and ERR_DATA already updated.
+ERR_ADDR and ERR_DATA hold the most recent fail, also one that was only
+counted or that found the counter saturated. Error rises at most 8 cycles
+after the failing data is valid at the macro pins, with ERR_ADDR and
+ERR_DATA already updated.
 
 5.3 Histogram
 -------------
@@ -450,11 +458,12 @@ Index       Name           Access Content
 =========== ============== ====== ===========================================
 
 The CONTROL bits are one-cycle actions and are never refused. Continue and
-abort are ignored unless the WIR is locked. Log pop, log clear, histogram
-clear and continue act in the cycle of the write, so a read that follows at
-once sees their effect. Abort acts one cycle later. A HIST read returns the
-bin after the increment or clear of the cycle in which it is taken. Log clear also clears the
-overflow counter, the saturated flag and the ERR valid bit.
+abort are ignored unless the WIR is locked. Log pop, log clear and continue
+act in the cycle of the write, so a read that follows at once sees their
+effect. Histogram clear and abort act one cycle later. A HIST read returns
+the bin after the increment or clear of the cycle in which it is taken, so a
+read that follows a histogram clear at once sees the cleared bins. Log clear
+also clears the overflow counter, the saturated flag and the ERR valid bit.
 
 The end codes in STATUS are OK (0), RESERVED_OP (1), ERASE_MIXED (2),
 BACKGROUND_RANGE (3), BAD_MACRO (4), BAD_RANGE (5), NOT_SPARE (6),
@@ -532,7 +541,8 @@ Index       Name           Access Content
 =========== ============== ====== ===========================================
 
 ``o_irq`` is a flop holding the OR of the enabled STATUS bits finish, error
-and halted. The spare maps reset to 0 (no sector spare).
+and halted. ELEMENT_STAGE, IRQ_ENABLE and the spare maps reset to 0 (no
+sector spare).
 
 7.3 Transfers and errors
 ------------------------
@@ -565,8 +575,8 @@ the WIR locked and whose access phase sees it unlocked is accepted, and in the
 reverse case it is refused. PSLVERR, the refused flag and the effect always
 agree.
 
-Reads of unmapped addresses return 0 without error. PRDATA carries no data
-in an access phase with PSLVERR high.
+Reads of unmapped addresses return 0 without error. PRDATA is not valid in
+an access phase with PSLVERR high.
 
 7.4 Macro selection
 -------------------
@@ -627,7 +637,8 @@ The two-cycle ERROR response is given for the transfers below.
 * A read of a spare sector of a macro whose WIR is locked, running or
   halted, because functional reads would add read stress to test data.
 * A read that cannot start within WATCHDOG_LIMIT cycles of its address
-  phase, waiting for the test to yield or for busy low.
+  phase (the address phase included), waiting for the test to yield or for
+  busy low.
 * A transfer whose address phase or data phase meets reset. HREADYOUT and
   HRESP follow ``i_rst_n`` in the same cycle, so a data phase that meets
   reset, its last cycle included, becomes the first cycle of the ERROR
@@ -661,7 +672,7 @@ of the three ways below.
   preempt, and the test yields one cycle later, which adds 2 cycles.
 
 The added latency is therefore max(T_ACC, T_HV + 1) cycles, 3 at T_ACC = 2
-and T_HV = 2, so the target holds for T_ACC up to 4 and T_HV up to 3. A link
+and T_HV = 2, so the bound holds for T_ACC up to 4 and T_HV up to 3. A link
 reset of the wrapper of the macro (dedicated variant) keeps the bound. The
 port holds a suspended erase from the edge after its preempt finds it
 suspended, so the reset adds no second recovery. A wrapper in reset yields
@@ -723,9 +734,10 @@ defined in the table below.
    * - Fail log clear, pop and push
      - Clear first, the pop finds the log empty, the push is kept
    * - Fail and continue (or a new element)
-     - The fail wins, so halted and error are set
+     - The fail wins, so error is set, and halted in halt mode
    * - Histogram clear and increment
-     - Clear first, the increment is kept
+     - The clear acts in the cycle after the CONTROL write. An increment in
+       that cycle is kept, and one in the cycle of the write is cleared
    * - ERR_ADDR read while a fail updates ERR
      - The read and the snapshot take the values before the update
    * - Read of a LOG register, STATUS or OVERFLOW while a fail is pushed
@@ -756,7 +768,9 @@ ROM that holds the ROM March, or from a 64-word instruction RAM loaded over
 the system port, and reaches one wrapper per macro over a serial link. An
 element is shifted to every selected wrapper at once, so the macros are
 tested in parallel. Wrapper k tests macro k, and its fail records carry
-macro index k. The functional read port, the macro ports and their rules are
+macro index k. Each wrapper sees its own macro as macro 0, so its MACRO
+register must hold 0, and any other value refuses the element with
+BAD_MACRO. The functional read port, the macro ports and their rules are
 those of the shared variant (sections 2, 8 and 9).
 
 The ROM program sets the range, macro and mode of every present wrapper and
@@ -819,8 +833,9 @@ shift registers.
 * The WIR shift register (36 bits) holds an opcode in bits 35:32 and a
   payload. Opcode 1 (ELEMENT) loads the payload into the WIR as an element
   and locks it. Opcode 2 (SELECT) sets the wrapper register used by later
-  data accesses to payload bits 5:0. An update while the WIR is locked is
-  ignored and sets the sticky refused flag. A capture loads the current WIR
+  data accesses to payload bits 5:0 (START_ADDR after reset). Other opcodes
+  are ignored. An update while the WIR is locked is ignored and sets the
+  sticky refused flag, whatever its opcode. A capture loads the current WIR
   with opcode 0.
 * The data WDR (32 bits) reaches the wrapper register chosen by SELECT. A
   capture reads it, side effects included, and an update writes it under the
@@ -833,8 +848,10 @@ shift registers.
 
 The control WDR has its own select, independent of the lock, so an access
 to it that meets the end of an element never reaches a configuration
-register. A link reset acts on one wrapper as ``i_rst_n`` acts on the block.
-Its serial path, WIR, lock, status, configuration and fail log return to
+register. The status lines finish, error and halted follow the STATUS bits
+of the same names one cycle later, and fall at the edge that accepts an
+ELEMENT update. A link reset acts on one wrapper as ``i_rst_n`` acts on the
+block. Its serial path, WIR, lock, status, configuration and fail log return to
 their reset values, its command ends, and its macro pins follow section 9.
 The controller, the functional port and the other wrappers are not
 affected.
@@ -875,9 +892,12 @@ resumes the wait with RESUME. No instruction writes a spare map.
 
 A command is accepted when valid and ready are high, and gets exactly one
 response. Ready is low while ``i_rst_n`` is low and can be high from the
-first cycle after it rises. The commands are listed
-below. Wrapper accesses are allowed only while the controller is idle, done
-or halted.
+first cycle after it rises. After it accepts a wrapper access that is not
+refused, or a LINK_RESET of a present wrapper, ready stays low until the
+cycle of the response. Every other command is answered in the cycle after
+it is accepted. Wrapper accesses are
+allowed only while the controller is idle, done or halted. The commands are
+listed below.
 
 === =============== ====================================================== ==========================================
 Cmd Name            Action                                                 Refused (error response) when
@@ -894,7 +914,8 @@ Cmd Name            Action                                                 Refus
                     read through the control WDR                           wrapper is not present
 7   WRAPPER_WRITE   Writes wrapper register addr[5:0]                      As WRAPPER_READ
 8   WRAPPER_CONTROL Sends wdata[5:0] as CONTROL actions (read address 0)   As WRAPPER_READ
-9   LINK_RESET      Holds the wrapper's link reset low for 2 cycles        Never
+9   LINK_RESET      Holds the wrapper's link reset low for 2 cycles, and   Never
+                    does nothing for a wrapper that is not present
 10  (reserved)      None                                                   Always, codes 10 to 15
 === =============== ====================================================== ==========================================
 
@@ -914,12 +935,13 @@ Bits    Field
 
 A LINK_RESET removes the wrapper from the selected set, ends the
 controller's wait on it, and sets its incomplete bit and the fail flag. Only
-START selects it again. A link reset that meets a link access waits until
-that access ends, at most 38 cycles, so a wrapper never takes a half-shifted
-WIR. START from the halted state is accepted and leaves the halted wrapper
-locked until it is sent continue or abort, so a later element to it is
-refused. The instruction RAM has no reset, so a RAM program must be loaded
-before it is started.
+START selects it again. A link reset that meets a link access is held back
+until that access has ended, so a wrapper never takes a half-shifted WIR.
+The longest access, a WIR update, occupies the link for 38 cycles. START
+from the halted state is accepted and leaves the halted wrapper locked until
+it is sent continue or abort, so a later element to it is refused. The
+instruction RAM has no reset, so a RAM program must be loaded before it is
+started.
 
 11.5 Rules shared with the functional port
 ------------------------------------------
