@@ -59,7 +59,8 @@ no over-erased cell, and a 0 bit marks a cell to soft-program.
 =================
 
 The model has the macro side of the flash port. Every input is sampled at the
-rising edge of ``i_clk``, so the engine must drive the pins from flops.
+rising edge of ``i_clk``, so the engine must drive the pins from flops. The
+pins are listed below.
 
 ============= ====== =====================================================
 Signal        Dir    Meaning
@@ -99,9 +100,10 @@ the testbench asks for scrambled idle data. A read lowered before the end of
 its access is abandoned with a warning, because a reset can cut a read short.
 
 ``o_busy`` is high in every cycle with ``i_prog`` high, or ``i_erase`` high
-and ``i_suspend`` low. It stays high for T_HV cycles after the cycle in which
-``i_prog`` or ``i_erase`` falls, or ``i_suspend`` rises while ``i_erase`` is
-high. This recovery also follows an erase that is lowered while suspended.
+and ``i_suspend`` low. When ``i_prog`` or ``i_erase`` falls at edge m, or
+``i_suspend`` rises at edge m while ``i_erase`` is high, ``o_busy`` stays high
+for the T_HV recovery cycles m to m+T_HV-1. This recovery also follows an
+erase that is lowered while suspended.
 ``o_busy`` is low during reads and while an erase is parked.
 
 4 Program and erase
@@ -111,7 +113,8 @@ Every pulse moves the threshold of its cells by a fixed step per full
 configured width. The testbench gives the model the widths that the
 configuration uses, and the time under a pulse is counted in units of that
 width. A run at scaled widths therefore leaves the same thresholds as a run
-at the nominal widths, with the same fraction of each width applied.
+at the nominal widths, with the same fraction of each width applied. The
+nominal width and the step of each pulse are given below.
 
 ============== ============== ======== =============================================
 Pulse          Nominal width  Step     Cells
@@ -122,12 +125,12 @@ Erase          65,536 cycles  -100     Every cell of the sector or macro, down t
                                        the cell's floor
 ============== ============== ======== =============================================
 
-One program width takes an erased cell (20) past program verify (80), and one
-erase width takes a saturated cell (90) to its floor. A second program pulse
-on a programmed cell saturates it at 90. An erase never raises a cell. The
-step of a pulse that has run t cycles of a width w is
-floor(step x t / w), taken on the total time of the operation, so a pulse
-applied in parts gives the same result as one pulse.
+One program width takes an erased cell (20) to 80, past the program verify
+reference (70), and one erase width takes a saturated cell (90) to its
+floor. A second program pulse on a programmed cell saturates it at 90. An
+erase never raises a cell. The step of a pulse that has run t cycles of a
+width w is floor(step x t / w), taken on the total time of the operation, so
+a pulse applied in parts gives the same result as one pulse.
 
 A program pulse is a soft program when its data is exactly the result of
 the last over-erase check read (margin 3) of its word, that read returned at
@@ -236,11 +239,7 @@ program verify (SA1) or the erase verify (SA0).
 The model checks the macro protocol at every clock edge with concurrent
 assertions. Each violation increments a counter and is reported with
 ``$error``, which fails the test. A negative test can ask the model to count
-violations without ``$error``. The checks start once the strobes are known.
-A testbench whose design starts from random state clears ``checks_armed`` at
-time 0 and sets it after the first clock edge with ``i_rst_n`` low, and until
-then the model ignores its pins and holds ``o_busy`` low.
-The table lists them.
+violations without ``$error``. The checks are listed below.
 
 ================================ ===================================================
 Check                            Violation
@@ -260,6 +259,11 @@ Erase kind                       ``i_erase_mass`` changes while ``i_erase`` is h
 Address range                    An access or pulse starts with address bits above the macro set
 Known strobes                    ``i_read``, ``i_prog``, ``i_erase`` or ``i_suspend`` is X or Z
 ================================ ===================================================
+
+The checks start once the strobes are known. A testbench whose design starts
+from random state clears ``checks_armed`` at time 0 and sets it after the
+first clock edge with ``i_rst_n`` low, and until then the model ignores its
+pins and holds ``o_busy`` low.
 
 A parked erase is not an outstanding operation, so reads and address changes
 are legal while ``i_erase`` and ``i_suspend`` are high and ``o_busy`` is low.
