@@ -62,7 +62,7 @@ elements.
 
 The program writes no spare map. Every sector of every macro must be marked
 spare through the system port before START, or the first element is refused
-with END_NOT_SPARE.
+with NOT_SPARE.
 
 2 Elements
 ==========
@@ -237,7 +237,7 @@ Run time, nominal widths, four macros   Dedicated 1.0039         1.02   ``make t
 Fault detection, 2,000 faults           Dedicated 100.00%        98%    ``make campaign``
 Fault detection, 2,000 faults           Shared    100.00%        98%    ``make test`` (campaign_shared)
 GPD in one word, every bit pair         Shared    5,112 of 5,112 All    ``make test`` (campaign_gpd_pairs)
-Records of the fault-free run           Both      0              0      ``make test`` (campaign_control)
+Records of the fault-free run           Both      0              0      ``make test`` (campaign_control, dedicated_rom_run_time)
 ======================================= ========= ============== ====== ============================================
 
 The run time is counted from the first element (START on the dedicated
@@ -251,7 +251,8 @@ when it logs any record, OVER_ERASE_REPAIRED included. The campaign runs at
 scaled widths (program 8, soft program 4, erase 4 ticks of 2 cycles), which
 are written to the wrappers before the program and which the model counts in
 units of the configured width. Two fault runs (OE and SA0) at both nominal and
-scaled widths gave the same records. The dedicated build runs the ROM itself
+scaled widths gave the same records (``make test``, campaign_width_scaling
+and campaign_width_scaling_sa). The dedicated build runs the ROM itself
 from START, one fault per macro and run. The shared build replays the ROM's
 instructions as APB accesses from the testbench.
 
