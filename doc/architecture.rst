@@ -44,17 +44,19 @@ Tops                     zmb_shared_top, zmb_dedicated_top              The two 
 2.1 Decoder
 -----------
 
-The decoder checks a new element in two registered steps. The first forms
-the range, the op codes and the spare mask of the range. The second picks the
-end code by priority and compares every program of the element with the
-running content value. The first op therefore reaches the queue four cycles
-after the WIR is loaded. The spare check compares a 64-bit mask of the range
-with the spare map, so it costs the same for every range size.
+The decoder checks a new element in two registered steps. The first
+evaluates every refusal condition and registers it: the op codes, the
+background, the macro and the range, the spare check and the check of every
+program of the element against the running content value. The second picks
+the end code by priority. The first op therefore reaches the queue four
+cycles after the WIR is loaded. The spare check compares a 64-bit mask of the
+range with the spare map, so it costs the same for every range size.
 
-An accepted element drives the address generator, which holds a binary
-counter and forms the Gray or LFSR offset from it. The LFSR runs forwards
-or, for a down element, with the inverse step from the predecessor of zero,
-so a down walk is the exact reverse of the up walk. The decoder pushes one op
+An accepted element drives the address generator. Its counter holds the
+binary index in binary and Gray order, and the Gray offset is formed from
+it. In LFSR order the counter is the LFSR itself, which runs forwards or,
+for a down element, with the inverse step from the predecessor of zero, so a
+down walk is the exact reverse of the up walk. The decoder pushes one op
 a cycle into a four-entry queue, which keeps the sequencer supplied at its
 fastest rate of one read every T_ACC cycles. An end entry closes every
 element, refused ones included.
@@ -92,7 +94,10 @@ failing data is valid at the macro pins. The fail log holds 16 records in a
 circular buffer of 17 slots of flops. The spare slot is always free under the
 write pointer, so a push is written before the late pop and clear decisions
 are known, and a push that is only counted lands there unused. The overflow
-increment is likewise formed apart from the pop and clear decisions.
+increment is likewise formed apart from the pop and clear decisions. The
+histogram clear from the register port is registered for timing, so it acts
+one cycle after the write. A histogram read returns the bin after the update
+of its own cycle, so a read right after the clear sees the cleared bins.
 
 3 Functional arbiter
 ====================
@@ -148,10 +153,11 @@ access in flight ends, so no wrapper takes a half-shifted WIR.
 The design keeps every requirement and target of the plan. The points below
 differ from the plan's text, and each has a test in the design review table.
 
-* The pin multiplexer is a two-input multiplexer of flops with a flop
-  select, not a flop. Its select is the arbiter's own flop, set when its read
-  starts with busy low, so a hand-over never changes a pin while busy is
-  high.
+* The macro pins come from multiplexers of flops whose selects are decoded
+  from flops, not from one flop: the arbiter's pin multiplexer and, in the
+  shared variant, the routing of the test channel. The arbiter's select is
+  its own flop, set when its read starts with busy low, so a hand-over never
+  changes a pin while busy is high.
 * Busy is defined cycle by cycle (interface specification, section 2.1),
   and a reset may end a read access early.
 * A busy watchdog timeout ends the command at once without waiting for busy
@@ -159,7 +165,8 @@ differ from the plan's text, and each has a test in the design review table.
 * Reset lowers read, program and erase at once and holds suspend, address,
   write data and margin until busy is low.
 * The content state is compared and stored with the range at the start of
-  every element, refused ones included.
+  every element, refused ones included. A timeout makes it unknown, as an
+  abort does.
 * The shared top moves its test channel to a new macro only when that macro
   is idle.
 * Sweep reads are judged one cycle after their data arrives, for timing.
