@@ -680,6 +680,32 @@ module tb_wrapper;
     check_reg(REG_STATUS, status_word(1, 0, 0, 0, 0, 0, 0, END_OK, 0));
     expect_value("reads after reset", 72'(read_starts), 72'(SECTOR_WORDS));
 
+    // Histogram clear meeting a program count. The clear acts in the cycle
+    // after its CONTROL write, so a count taken in the cycle of the write is
+    // cleared and one taken in the next cycle is kept.
+    reg_write_word(REG_MACRO, 32'd1, 1'b0);
+    reg_write_word(REG_START_ADDR, 32'(range_first), 1'b0);
+    reg_write_word(REG_PROG_WIDTH, 32'd4, 1'b0);
+    reg_write_word(REG_ERASE_WIDTH, 32'd2, 1'b0);
+    reg_write_word(REG_ERASE_PRESCALE, 32'd1, 1'b0);
+    for (int lead = 0; lead < 2; lead++) begin
+      element = make_element(1, OP_ERASE, OP_READ0, OP_READ0, 0, 1'b0, 8'(8'h73 + 2 * lead));
+      load_element(element, 1'b0);
+      wait_finish();
+      element = make_element(1, OP_PROGRAM, OP_READ0, OP_READ0, 3, 1'b0, 8'(8'h74 + 2 * lead));
+      load_element(element, 1'b0);
+      while (!(dut.result_valid && dut.result_record.kind == RES_PROGRAM)) @(negedge clk);
+      if (lead == 0) @(negedge clk);
+      reg_write = 1'b1;
+      reg_addr  = REG_CONTROL;
+      reg_wdata = 32'h10;
+      @(negedge clk);
+      reg_write = 1'b0;
+      wait_finish();
+      check_reg(REG_STATUS, status_word(1, 0, 0, 0, 0, 0, 0, END_OK, 0));
+      check_reg(REG_HIST_BASE + 6'd1, 32'(SECTOR_WORDS - 1 + lead));
+    end
+
     repeat (10) @(negedge clk);
     expect_value("flash protocol errors", 72'(protocol_errors), 72'd0);
     if (errors != 0) begin
