@@ -1440,6 +1440,71 @@ module tb_dedicated_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: WRAPPER_WRITE to a halted wrapper
+  // ---------------------------------------------------------------------------
+  // A halted wrapper is locked and refuses SELECT, yet the write must act on
+  // the register it names: CONTROL acts, a configuration register is refused.
+  // Each half leaves the wrapper's last accepted SELECT on the other kind.
+  task automatic halted_status(string what, output bit [31:0] status);
+    check(halted === 1'b1, {what, ": controller not halted"});
+    wrapper_read(HALT_WRAPPER, REG_STATUS, status);
+    check(status[STATUS_HALTED], $sformatf("%s: wrapper STATUS %08h", what, status));
+  endtask
+
+  task automatic abort_and_resume();
+    wrapper_control(HALT_WRAPPER, 1 << CONTROL_ABORT);
+    sys_command(SYS_RESUME, 0, 0, 32'd0);
+    wait_done_or_halted(100_000);
+    check(done === 1'b1 && halted === 1'b0, "program did not complete after the abort");
+  endtask
+
+  task automatic test_halted_wrapper_write();
+    bit             [31:0] words [$];
+    bit             [31:0] word;
+    zmb_flash_fault        fault;
+
+    cycle_limit = cycle + 800_000;
+
+    // CONTROL, last SELECT on MAX_PULSES
+    prepare(1'b0);
+    start_halt_program('hF, ERASE_WIDTH);
+    wait_done_or_halted(100_000);
+    halted_status("halt on MAX_PULSES", word);
+    check(word[STATUS_LOG_COUNT+:5] == 5'd1, $sformatf("halted STATUS %08h, one record", word));
+    sys_command(SYS_WRAPPER_WRITE, HALT_WRAPPER, int'(REG_CONTROL), 32'(1 << CONTROL_LOG_POP));
+    wrapper_read(HALT_WRAPPER, REG_STATUS, word);
+    check(word[STATUS_HALTED] && word[STATUS_LOG_COUNT+:5] == 5'd0, $sformatf(
+          "STATUS %08h after WRAPPER_WRITE CONTROL log pop, expected an empty log", word));
+    abort_and_resume();
+
+    // PROG_WIDTH, last SELECT on CONTROL
+    prepare(1'b0);
+    config_words(words, 'hF, 1'b1, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+    words.push_back(ins_write_reg(REG_CONTROL, 0));
+    add_element(words, erase_element(1'b0, 5));
+    words.push_back(ins_end());
+    load_program(words);
+    fault             = new(FAULT_SA);
+    fault.victim_addr = HALT_VICTIM;
+    fault.victim_bit  = HALT_BIT;
+    fault.stuck_value = 1'b0;
+    cells[HALT_WRAPPER].add_fault(fault);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(100_000);
+    halted_status("halt on CONTROL", word);
+    check(word[STATUS_LOG_COUNT+:5] == 5'd1, $sformatf("halted STATUS %08h, one record", word));
+
+    // bit 3 of the value is the log clear bit of CONTROL
+    sys_command(SYS_WRAPPER_WRITE, HALT_WRAPPER, int'(REG_PROG_WIDTH), 32'h8);
+    wrapper_read(HALT_WRAPPER, REG_STATUS, word);
+    check(word[STATUS_HALTED] && word[STATUS_REFUSED] && word[STATUS_LOG_COUNT+:5] == 5'd1,
+          $sformatf("STATUS %08h after a PROG_WIDTH write, expected refused, one record", word));
+    wrapper_read(HALT_WRAPPER, REG_PROG_WIDTH, word);
+    check(word == 32'(PROG_WIDTH), $sformatf("PROG_WIDTH %0d after a refused write", word));
+    abort_and_resume();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1488,6 +1553,7 @@ module tb_dedicated_top #(
       "spare_lock":        test_spare_lock();
       "ahb_traffic":       test_ahb_traffic();
       "system_port":       test_system_port();
+      "halted_write":      test_halted_wrapper_write();
       default:             error($sformatf("unknown test %s", test));
     endcase
 
