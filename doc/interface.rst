@@ -477,7 +477,7 @@ aborted, timeout and the end code, and starts the element. A load while the
 WIR is locked is ignored and sets the sticky refused flag. The element ends
 when diagnosis has processed its last result. Then the lock is released,
 finish is set and the end code is stored. Error is set when the element
-logged or counted an error-raising fail, was refused, or timed out. Aborted
+met an error-raising fail, was refused, or timed out. Aborted
 is set for ABORTED and timeout for TIMEOUT. Halted is set in halt mode when
 an error-raising fail is processed, and is cleared by continue or at the end
 of the element.
