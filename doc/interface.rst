@@ -55,8 +55,8 @@ the same bit of the same column in the other rows of its sector.
 2 Flash macro port
 ==================
 
-Each macro port carries the signals below, all synchronous to ``i_clk``. The
-shared top presents them as packed arrays indexed by macro
+Each macro port carries the signals below, all synchronous to ``i_clk``. Both
+tops present them as packed arrays indexed by macro
 (``o_flash_addr[m]`` and so on).
 
 ===================== === ======================================================
@@ -254,8 +254,8 @@ The engine keeps one content state for the range of the last element: unknown,
 erased, or a data word C. Reset, an element that ends aborted or timed out,
 and a command whose macro, start address or size differ from the stored ones
 make it unknown. The range is compared and stored when an element starts,
-refused elements included. The ops of an element are checked in order against a running
-value. An erase makes it erased. A program of D is legal on erased content,
+refused elements included. The ops of an element are checked in order
+against a running value. An erase makes it erased. A program of D is legal on erased content,
 or on C when D has no 1 where C has a 0, and the running value becomes D. A
 program on unknown content is refused, because it could need a 0-to-1
 transition. Reads leave the value unchanged. When the element ends with code
@@ -323,11 +323,11 @@ Abort (CONTROL) ends the command. A pulse in progress is lowered, a
 suspended erase keeps suspend high until busy is low, a test read in flight
 completes, and the command ends with end code ABORTED once busy is low. The
 wait for busy low is under the busy watchdog too, and when it expires the
-abort ends with a TIMEOUT fail and end code TIMEOUT instead.
-An op cut short by the abort gives no record, so a program whose verify
-read meets the abort is not counted in the histogram. When
-the functional port holds the macro during a suspended erase, the abort takes
-effect when the functional port releases it.
+abort ends with a TIMEOUT fail and end code TIMEOUT instead. An op cut short
+by the abort gives no record, so a program whose verify read meets the abort
+is not counted in the histogram. When the functional port holds the macro
+during a suspended erase, the abort takes effect when the functional port
+releases it.
 
 5 Results and diagnosis
 =======================
