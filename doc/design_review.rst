@@ -253,8 +253,8 @@ The cases are listed below.
    * - 9
      - A wrapper of the dedicated variant refuses MACRO 1 with BAD_MACRO, although the top has four macros and the specification refuses only MACRO at or above N_MACROS
      - Low
-     - Open. The specification must say that each wrapper of the dedicated variant serves its own macro only, as index 0
-     - dedicated_refusal_classes (checks the refusal as built)
+     - Specification: each wrapper of the dedicated variant sees its own macro as macro 0, so its MACRO register must hold 0 (interface specification, section 11)
+     - dedicated_refusal_classes
 
 The review also worked the cases below and found that they hold: back-to-back
 APB transfers with no idle cycle, a pop, clear or continue followed at once by
