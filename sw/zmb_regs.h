@@ -8,43 +8,52 @@
 #include <stdint.h>
 
 // -----------------------------------------------------------------------------
-// Byte offsets from the APB base
+// Byte offsets from the APB base, with access and reset value
 // -----------------------------------------------------------------------------
-#define ZMB_START_ADDR          0x000u
-#define ZMB_SIZE                0x004u
-#define ZMB_MACRO               0x008u
-#define ZMB_MODE                0x00Cu
-#define ZMB_PROG_WIDTH          0x010u
-#define ZMB_SOFT_WIDTH          0x014u
-#define ZMB_ERASE_WIDTH         0x018u
-#define ZMB_ERASE_PRESCALE      0x01Cu
-#define ZMB_MAX_PULSES          0x020u
-#define ZMB_ELEMENT             0x030u
-#define ZMB_CONTROL             0x040u
-#define ZMB_STATUS              0x044u
-#define ZMB_ERR_ADDR            0x048u
-#define ZMB_ERR_DATA0           0x04Cu
-#define ZMB_ERR_DATA1           0x050u
-#define ZMB_ERR_DATA2           0x054u
-#define ZMB_OVERFLOW            0x058u
-#define ZMB_LOG_ADDR            0x060u
-#define ZMB_LOG_DATA0           0x064u
-#define ZMB_LOG_DATA1           0x068u
-#define ZMB_LOG_DATA2           0x06Cu
-#define ZMB_LOG_EXP0            0x070u
-#define ZMB_LOG_EXP1            0x074u
-#define ZMB_LOG_EXP2            0x078u
-#define ZMB_HIST(bin)           (0x080u + 4u * (uint32_t)(bin))
-#define ZMB_HIST_BINS           16u
-#define ZMB_ELEMENT_STAGE       0x0C0u
-#define ZMB_COMMAND             0x0C4u
-#define ZMB_IRQ_ENABLE          0x0C8u
-#define ZMB_INFO                0x0CCu
-#define ZMB_SPARE_LO(macro)     (0x0E0u + 8u * (uint32_t)(macro))
-#define ZMB_SPARE_HI(macro)     (0x0E4u + 8u * (uint32_t)(macro))
+// Wrapper registers
+#define ZMB_START_ADDR          0x000u  // R/W  0
+#define ZMB_SIZE                0x004u  // R/W  1
+#define ZMB_MACRO               0x008u  // R/W  0
+#define ZMB_MODE                0x00Cu  // R/W  0
+#define ZMB_PROG_WIDTH          0x010u  // R/W  512
+#define ZMB_SOFT_WIDTH          0x014u  // R/W  128
+#define ZMB_ERASE_WIDTH         0x018u  // R/W  256
+#define ZMB_ERASE_PRESCALE      0x01Cu  // R/W  255
+#define ZMB_MAX_PULSES          0x020u  // R/W  0x488
+#define ZMB_ELEMENT             0x030u  // R    0
+#define ZMB_CONTROL             0x040u  // W, reads 0
+#define ZMB_STATUS              0x044u  // R    0
+#define ZMB_ERR_ADDR            0x048u  // R    0
+#define ZMB_ERR_DATA0           0x04Cu  // R    0
+#define ZMB_ERR_DATA1           0x050u  // R    0
+#define ZMB_ERR_DATA2           0x054u  // R    0
+#define ZMB_OVERFLOW            0x058u  // R    0
+#define ZMB_LOG_ADDR            0x060u  // R    0
+#define ZMB_LOG_DATA0           0x064u  // R    0
+#define ZMB_LOG_DATA1           0x068u  // R    0
+#define ZMB_LOG_DATA2           0x06Cu  // R    0
+#define ZMB_LOG_EXP0            0x070u  // R    0
+#define ZMB_LOG_EXP1            0x074u  // R    0
+#define ZMB_LOG_EXP2            0x078u  // R    0
+#define ZMB_HIST(bin)           (0x080u + 4u * (uint32_t)(bin))  // R  0
+
+// Registers of the APB block
+#define ZMB_ELEMENT_STAGE       0x0C0u  // R/W  0
+#define ZMB_COMMAND             0x0C4u  // W, reads 0
+#define ZMB_IRQ_ENABLE          0x0C8u  // R/W  0
+#define ZMB_INFO                0x0CCu  // R
+#define ZMB_SPARE_LO(macro)     (0x0E0u + 8u * (uint32_t)(macro))  // R/W  0
+#define ZMB_SPARE_HI(macro)     (0x0E4u + 8u * (uint32_t)(macro))  // R/W  0
+
+// Only PADDR[8:2] is decoded. A transfer with PADDR[11:9] set reads 0 and a
+// write there ends with PSLVERR.
+#define ZMB_APB_SPAN            0x200u
+
+// Word index of a register, as the dedicated variant addresses it
+#define ZMB_WORD_INDEX(offset)  ((uint32_t)(offset) >> 2)
 
 // -----------------------------------------------------------------------------
-// Configuration fields
+// Configuration fields and reset values
 // -----------------------------------------------------------------------------
 #define ZMB_START_ADDR_MASK     0x0001FFFFu
 #define ZMB_SIZE_MASK           0x0000007Fu
@@ -59,7 +68,14 @@
   ((((uint32_t)(prog) & 0xFu) << ZMB_MAX_PROG_SHIFT) | \
    (((uint32_t)(erase) & 0xFu) << ZMB_MAX_ERASE_SHIFT) | \
    (((uint32_t)(soft) & 0xFu) << ZMB_MAX_SOFT_SHIFT))
+#define ZMB_MAX_PROG(r)         (((uint32_t)(r) >> ZMB_MAX_PROG_SHIFT) & 0xFu)
+#define ZMB_MAX_ERASE(r)        (((uint32_t)(r) >> ZMB_MAX_ERASE_SHIFT) & 0xFu)
+#define ZMB_MAX_SOFT(r)         (((uint32_t)(r) >> ZMB_MAX_SOFT_SHIFT) & 0xFu)
 
+#define ZMB_START_ADDR_RESET     0u
+#define ZMB_SIZE_RESET           1u
+#define ZMB_MACRO_RESET          0u
+#define ZMB_MODE_RESET           0u
 #define ZMB_PROG_WIDTH_RESET     512u
 #define ZMB_SOFT_WIDTH_RESET     128u
 #define ZMB_ERASE_WIDTH_RESET    256u
@@ -67,7 +83,7 @@
 #define ZMB_MAX_PULSES_RESET     ZMB_MAX_PULSES_VALUE(8u, 8u, 4u)
 
 // -----------------------------------------------------------------------------
-// CONTROL bits (one-cycle pulses)
+// CONTROL bits (one-cycle actions, never refused)
 // -----------------------------------------------------------------------------
 #define ZMB_CONTROL_CONTINUE      (1u << 0)
 #define ZMB_CONTROL_ABORT         (1u << 1)
@@ -91,7 +107,7 @@
 #define ZMB_STATUS_LOG_COUNT(s)   (((uint32_t)(s) >> 12) & 0x1Fu)
 
 // -----------------------------------------------------------------------------
-// ERR_ADDR and LOG_ADDR fields
+// Fail records: ERR_ADDR and LOG_ADDR, ERR_DATA2 and LOG_DATA2
 // -----------------------------------------------------------------------------
 #define ZMB_ERR_ADDR_WORD(r)      ((uint32_t)(r) & 0x1FFFFu)
 #define ZMB_ERR_ADDR_MACRO(r)     (((uint32_t)(r) >> 17) & 0x3u)
@@ -99,14 +115,20 @@
 #define ZMB_ERR_ADDR_FAIL_TYPE(r) (((uint32_t)(r) >> 21) & 0x7u)
 #define ZMB_ERR_ADDR_PULSES(r)    (((uint32_t)(r) >> 24) & 0xFu)
 #define ZMB_ERR_ADDR_VALID        (1u << 31)
+#define ZMB_LOG_ADDR_NOT_EMPTY    (1u << 31)
 
 #define ZMB_ERR_DATA2_HIGH(r)     ((uint32_t)(r) & 0xFFu)
 #define ZMB_ERR_DATA2_ELEM_ID(r)  (((uint32_t)(r) >> 8) & 0xFFu)
+#define ZMB_LOG_EXP2_HIGH(r)      ((uint32_t)(r) & 0xFFu)
 
 #define ZMB_OVERFLOW_COUNT(r)     ((uint32_t)(r) & 0xFFFFFFu)
 #define ZMB_OVERFLOW_SATURATED    (1u << 31)
 
 #define ZMB_HIST_COUNT(r)         ((uint32_t)(r) & 0xFFFFFFu)
+
+#define ZMB_LOG_DEPTH             16u
+#define ZMB_HIST_BINS             16u
+#define ZMB_COUNTER_MAX           0xFFFFFFu
 
 // -----------------------------------------------------------------------------
 // COMMAND, IRQ_ENABLE and INFO
@@ -122,9 +144,10 @@
 #define ZMB_INFO_ROW_BITS(r)      (((uint32_t)(r) >> 12) & 0xFu)
 #define ZMB_INFO_COL_BITS(r)      (((uint32_t)(r) >> 16) & 0xFu)
 #define ZMB_INFO_VERSION(r)       (((uint32_t)(r) >> 24) & 0xFFu)
+#define ZMB_INFO_VERSION_1        1u
 
 // -----------------------------------------------------------------------------
-// March element
+// March element (ELEMENT_STAGE and ELEMENT)
 // -----------------------------------------------------------------------------
 #define ZMB_OP_READ0              0u
 #define ZMB_OP_READ1              1u
@@ -135,6 +158,7 @@
 #define ZMB_COUNT_GRAY            1u
 #define ZMB_COUNT_LFSR            2u
 
+// n is the number of ops, 1 to 4
 #define ZMB_ELEM_DOWN             (1u << 0)
 #define ZMB_ELEM_OP_COUNT(n)      ((((uint32_t)(n) - 1u) & 0x3u) << 1)
 #define ZMB_ELEM_OP(i, op)        (((uint32_t)(op) & 0x7u) << (3u + 3u * (uint32_t)(i)))
@@ -150,6 +174,7 @@
 // -----------------------------------------------------------------------------
 // End codes (STATUS end code field)
 // -----------------------------------------------------------------------------
+// Codes 1 to 7 are refusals: the element ends with no macro access.
 #define ZMB_END_OK                0u
 #define ZMB_END_RESERVED_OP       1u
 #define ZMB_END_ERASE_MIXED       2u
