@@ -55,7 +55,7 @@ include formal/formal.mk
 # Line and branch coverage
 include tools/coverage.mk
 
-.PHONY: help lint test elab mutants mutants-proofs mutants-draw clean
+.PHONY: help lint test sw-check elab mutants mutants-proofs mutants-draw clean
 
 # -----------------------------------------------------------------------------
 # Help
@@ -64,6 +64,7 @@ help:
 	@echo "make lint          lint every shipped build (fails on any warning)"
 	@echo "make test          run every registered test, $(JOBS) at a time"
 	@echo "make test TESTS=re run the tests whose name matches re"
+	@echo "make sw-check      build the register driver as C and C++ (part of make test)"
 	@echo "make elab          synthesis elaboration check of every shipped build"
 	@echo "make mutants       run the mutant table rows of the enabled units"
 	@echo "make mutants-proofs equivalence proofs of the waived mutant rows only"
@@ -116,9 +117,22 @@ elab: elab-shared elab-dedicated
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test:
+test: sw-check
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --log-dir $(BUILD_DIR)/test $(if $(TESTS),--filter '$(TESTS)')
+
+# -----------------------------------------------------------------------------
+# Register headers
+# -----------------------------------------------------------------------------
+# The driver of the top-level driver test includes both headers and expands
+# every macro, so it is built as C and as C++ with warnings as errors
+SW_CHECK_SOURCE := dv/tb/tb_shared_driver.c
+SW_CHECK_FLAGS  := -O2 -Wall -Wextra -Werror -pedantic
+
+sw-check:
+	@mkdir -p $(BUILD_DIR)/sw
+	$(CC) -std=c99 $(SW_CHECK_FLAGS) -c $(SW_CHECK_SOURCE) -o $(BUILD_DIR)/sw/driver_c99.o
+	$(CXX) -std=c++11 $(SW_CHECK_FLAGS) -x c++ -c $(SW_CHECK_SOURCE) -o $(BUILD_DIR)/sw/driver_cxx.o
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -2780,6 +2780,13 @@ module tb_shared_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Driver test, built only with the C driver of its own file list
+  // ---------------------------------------------------------------------------
+`ifdef ZMB_DRIVER_TEST
+  `include "tb_shared_driver.svh"
+`endif
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2847,6 +2854,9 @@ module tb_shared_top #(
       "reset_ports":      test_reset_ports();
       "reset_random":     test_reset_random();
       "reset_recovery":   test_reset_recovery();
+`ifdef ZMB_DRIVER_TEST
+      "driver":           test_driver();
+`endif
       default:            env.error($sformatf("unknown test %s", test_name));
     endcase
 
