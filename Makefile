@@ -126,7 +126,7 @@ test: sw-check
 # -----------------------------------------------------------------------------
 # The driver of the top-level driver test includes both headers and expands
 # every macro, so it is built as C and as C++ with warnings as errors
-SW_CHECK_SOURCE := dv/tb/tb_shared_driver.c
+SW_CHECK_SOURCE := dv/tb/tb_driver.c
 SW_CHECK_FLAGS  := -O2 -Wall -Wextra -Werror -pedantic
 
 sw-check:

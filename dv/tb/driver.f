@@ -1,4 +1,4 @@
 +define+ZMB_DRIVER_TEST
 +incdir+dv/tb
 -f dv/tb/files.f
-dv/tb/tb_shared_driver.c
+dv/tb/tb_driver.c

@@ -1440,6 +1440,13 @@ module tb_dedicated_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Driver test, built only with the C driver of its own file list
+  // ---------------------------------------------------------------------------
+`ifdef ZMB_DRIVER_TEST
+  `include "tb_dedicated_driver.svh"
+`endif
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1488,6 +1495,9 @@ module tb_dedicated_top #(
       "spare_lock":        test_spare_lock();
       "ahb_traffic":       test_ahb_traffic();
       "system_port":       test_system_port();
+`ifdef ZMB_DRIVER_TEST
+      "driver":            test_driver();
+`endif
       default:             error($sformatf("unknown test %s", test));
     endcase
 

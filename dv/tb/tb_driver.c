@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_shared_driver.c: register driver on the header, run through DPI-C
+// tb_driver.c: register and system port driver on the headers, via DPI-C
 // =============================================================================
 
 // ucontext is an XSI interface, hidden by -std=c99 unless asked for
@@ -30,10 +30,13 @@ int  tb_driver_step(int rdata, int slverr, int *offset, int *value, const char *
 #endif
 
 // Request kinds, in the same order as the testbench's
-enum { REQUEST_DONE, REQUEST_WRITE, REQUEST_READ, REQUEST_WAIT, REQUEST_REPORT, REQUEST_TEXT };
+enum {
+  REQUEST_DONE, REQUEST_WRITE, REQUEST_READ, REQUEST_WAIT, REQUEST_REPORT, REQUEST_TEXT,
+  REQUEST_SYSTEM
+};
 
 // Jobs
-enum { JOB_CONSTANTS, JOB_RESET, JOB_ELEMENT };
+enum { JOB_CONSTANTS, JOB_RESET, JOB_ELEMENT, JOB_SYSTEM };
 
 // -----------------------------------------------------------------------------
 // Job parameters, set by name
@@ -43,7 +46,8 @@ enum {
   PARAM_PROG_WIDTH, PARAM_SOFT_WIDTH, PARAM_ERASE_WIDTH, PARAM_ERASE_PRESCALE, PARAM_PROG_MAX,
   PARAM_ERASE_MAX, PARAM_SOFT_MAX, PARAM_DOWN, PARAM_OPS, PARAM_OP0, PARAM_OP1, PARAM_OP2,
   PARAM_OP3, PARAM_BACKGROUND, PARAM_INVERT, PARAM_COUNT_MODE, PARAM_COLUMN_FAST,
-  PARAM_MASS_ERASE, PARAM_ELEM_ID, PARAM_POLL_GAP, PARAM_POLL_LIMIT, PARAM_COUNT
+  PARAM_MASS_ERASE, PARAM_ELEM_ID, PARAM_POLL_GAP, PARAM_POLL_LIMIT, PARAM_ERASE_ELEMENT,
+  PARAM_PROGRAM_ELEMENT, PARAM_READ_ELEMENT, PARAM_SKIPPED_ELEMENT, PARAM_WRAPPERS, PARAM_COUNT
 };
 
 static const char *const param_names[PARAM_COUNT] = {
@@ -51,7 +55,8 @@ static const char *const param_names[PARAM_COUNT] = {
   "prog_width", "soft_width", "erase_width", "erase_prescale", "prog_max",
   "erase_max", "soft_max", "down", "ops", "op0", "op1", "op2",
   "op3", "background", "invert", "count_mode", "column_fast",
-  "mass_erase", "elem_id", "poll_gap", "poll_limit"
+  "mass_erase", "elem_id", "poll_gap", "poll_limit", "erase_element",
+  "program_element", "read_element", "skipped_element", "wrappers"
 };
 
 static uint32_t param[PARAM_COUNT];
@@ -383,6 +388,142 @@ static void run_element(void)
 }
 
 // -----------------------------------------------------------------------------
+// System port program of the dedicated variant
+// -----------------------------------------------------------------------------
+// One command on the system port. The testbench returns the response data and
+// its error flag.
+static uint32_t system_command(uint32_t command, uint32_t wrapper, uint32_t address,
+                               uint32_t data, int *refused)
+{
+  uint32_t rdata = request(REQUEST_SYSTEM, command | (wrapper << 4) | (address << 8), data,
+                           "", "");
+  *refused = response_slverr;
+  return rdata;
+}
+
+static uint32_t system_ok(uint32_t command, uint32_t wrapper, uint32_t address, uint32_t data)
+{
+  int      refused;
+  uint32_t rdata = system_command(command, wrapper, address, data, &refused);
+  if (refused != 0) {
+    bus_errors++;
+  }
+  return rdata;
+}
+
+static void run_program(void)
+{
+  uint32_t words[ZMB_SYS_RAM_WORDS];
+  uint32_t count = 0u;
+  uint32_t loop_target;
+  uint32_t skip_branch;
+  uint32_t wrappers = param[PARAM_WRAPPERS];
+  uint32_t all      = (1u << wrappers) - 1u;
+  uint32_t wrapper;
+  uint32_t status;
+  uint32_t polls = 0u;
+  uint32_t word;
+  int      refused;
+  char     name[64];
+
+  // Spare maps, written and read back
+  for (wrapper = 0u; wrapper < wrappers; wrapper++) {
+    system_ok(ZMB_SYS_WRITE_SPARE, wrapper, ZMB_SYS_SPARE_LO, param[PARAM_SPARE_LO]);
+    system_ok(ZMB_SYS_WRITE_SPARE, wrapper, ZMB_SYS_SPARE_HI, param[PARAM_SPARE_HI]);
+    report_indexed("spare", (int)wrapper, "lo",
+                   system_ok(ZMB_SYS_READ_SPARE, wrapper, ZMB_SYS_SPARE_LO, 0u));
+    report_indexed("spare", (int)wrapper, "hi",
+                   system_ok(ZMB_SYS_READ_SPARE, wrapper, ZMB_SYS_SPARE_HI, 0u));
+  }
+
+  // Settings of every wrapper
+  words[count++] = ZMB_INSTR_SELECT(all);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_START_ADDR, 0u);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_SIZE, param[PARAM_SIZE]);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_MACRO, 0u);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_MODE, 0u);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_PROG_WIDTH, param[PARAM_PROG_WIDTH]);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_SOFT_WIDTH, param[PARAM_SOFT_WIDTH]);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_ERASE_WIDTH, param[PARAM_ERASE_WIDTH]);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_ERASE_PRESCALE, param[PARAM_ERASE_PRESCALE]);
+  words[count++] = ZMB_INSTR_WRITE_REG(ZMB_MAX_PULSES,
+                                       ZMB_MAX_PULSES_VALUE(param[PARAM_PROG_MAX],
+                                                            param[PARAM_ERASE_MAX],
+                                                            param[PARAM_SOFT_MAX]));
+
+  // Erase all, program the even wrappers, read ones twice on all
+  words[count++] = ZMB_INSTR_ELEMENT;
+  words[count++] = param[PARAM_ERASE_ELEMENT];
+  words[count++] = ZMB_INSTR_SELECT(all & 0x5u);
+  words[count++] = ZMB_INSTR_ELEMENT;
+  words[count++] = param[PARAM_PROGRAM_ELEMENT];
+  words[count++] = ZMB_INSTR_SELECT(all);
+  words[count++] = ZMB_INSTR_LOAD_COUNT(1u);
+  loop_target    = count;
+  words[count++] = ZMB_INSTR_ELEMENT;
+  words[count++] = param[PARAM_READ_ELEMENT];
+  words[count++] = ZMB_INSTR_LOOP(loop_target);
+  skip_branch    = count++;
+
+  // Left out by the branch when a read failed
+  words[count++] = ZMB_INSTR_ELEMENT;
+  words[count++] = param[PARAM_SKIPPED_ELEMENT];
+  words[skip_branch] = ZMB_INSTR_BRANCH_FAIL(count);
+  words[count++] = ZMB_INSTR_END;
+  while (count < ZMB_SYS_RAM_WORDS) {
+    words[count] = ZMB_INSTR_END;
+    count++;
+  }
+
+  for (word = 0u; word < ZMB_SYS_RAM_WORDS; word++) {
+    system_ok(ZMB_SYS_LOAD_RAM, 0u, ZMB_SYS_RAM_ADDR(word), words[word]);
+  }
+  system_ok(ZMB_SYS_START, 0u, ZMB_SYS_START_RAM, 0u);
+
+  // Poll for the end
+  for (;;) {
+    status = system_ok(ZMB_SYS_STATUS, 0u, 0u, 0u);
+    if ((status & (ZMB_SYS_DONE | ZMB_SYS_HALTED)) != 0u) {
+      break;
+    }
+    if (++polls > param[PARAM_POLL_LIMIT]) {
+      report("poll_limit", polls);
+      break;
+    }
+    wait_cycles(param[PARAM_POLL_GAP]);
+  }
+  report("sys.busy", (status & ZMB_SYS_BUSY) != 0u);
+  report("sys.done", (status & ZMB_SYS_DONE) != 0u);
+  report("sys.fail", (status & ZMB_SYS_FAIL) != 0u);
+  report("sys.halted", (status & ZMB_SYS_HALTED) != 0u);
+  report("sys.halted_lines", ZMB_SYS_HALTED_LINES(status));
+  report("sys.incomplete", ZMB_SYS_INCOMPLETE(status));
+  report("sys.error_lines", ZMB_SYS_ERROR_LINES(status));
+
+  // Each wrapper through the system port, then its log cleared
+  for (wrapper = 0u; wrapper < wrappers; wrapper++) {
+    status = system_ok(ZMB_SYS_WRAPPER_READ, wrapper, ZMB_SYS_REG_ADDR(ZMB_STATUS), 0u);
+    snprintf(name, sizeof name, "wrapper%u", (unsigned)wrapper);
+    report_status(name, status);
+    report_indexed("wrapper", (int)wrapper, "element",
+                   system_ok(ZMB_SYS_WRAPPER_READ, wrapper, ZMB_SYS_REG_ADDR(ZMB_ELEMENT), 0u));
+    word = system_ok(ZMB_SYS_WRAPPER_READ, wrapper, ZMB_SYS_REG_ADDR(ZMB_ERR_ADDR), 0u);
+    report_indexed("wrapper", (int)wrapper, "err_valid", (word & ZMB_ERR_ADDR_VALID) != 0u);
+    report_indexed("wrapper", (int)wrapper, "err_word", ZMB_ERR_ADDR_WORD(word));
+    report_indexed("wrapper", (int)wrapper, "err_macro", ZMB_ERR_ADDR_MACRO(word));
+    report_indexed("wrapper", (int)wrapper, "err_fail_type", ZMB_ERR_ADDR_FAIL_TYPE(word));
+    system_ok(ZMB_SYS_WRAPPER_CONTROL, wrapper, 0u,
+              ZMB_CONTROL_LOG_CLEAR | ZMB_CONTROL_HIST_CLEAR);
+    report_indexed("wrapper", (int)wrapper, "cleared_log_addr",
+                   system_ok(ZMB_SYS_WRAPPER_READ, wrapper, ZMB_SYS_REG_ADDR(ZMB_LOG_ADDR), 0u));
+  }
+
+  // Codes above LINK_RESET are refused
+  (void)system_command(ZMB_SYS_LINK_RESET + 1u, 0u, 0u, 0u, &refused);
+  report("sys.reserved_refused", (uint32_t)refused);
+}
+
+// -----------------------------------------------------------------------------
 // Reset values
 // -----------------------------------------------------------------------------
 static void check_reset(void)
@@ -701,6 +842,8 @@ static void driver_main(void)
     report_constants();
   } else if (job_kind == JOB_RESET) {
     check_reset();
+  } else if (job_kind == JOB_SYSTEM) {
+    run_program();
   } else {
     run_element();
   }
