@@ -1840,6 +1840,13 @@ module tb_dedicated_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Driver test, built only with the C driver of its own file list
+  // ---------------------------------------------------------------------------
+`ifdef ZMB_DRIVER_TEST
+  `include "tb_dedicated_driver.svh"
+`endif
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1891,6 +1898,9 @@ module tb_dedicated_top #(
       "refusal_classes":   test_refusal_classes();
       "reset_traffic":     test_reset_traffic();
       "halted_write":      test_halted_wrapper_write();
+`ifdef ZMB_DRIVER_TEST
+      "driver":            test_driver();
+`endif
       default:             error($sformatf("unknown test %s", test));
     endcase
 
