@@ -178,9 +178,12 @@ differ from the plan's text, and each has a test in the design review table.
   when the functional port releases the macro.
 * The functional port holds a suspended erase from the edge after its
   preempt, so a link reset during the suspend's recovery cannot lower it.
-* The ROM March runs with the pulse widths and maximums held in each
-  wrapper, which reset to the nominal values, so that the elements of all
-  eight backgrounds fit the 64-word ROM.
+* The controller has a NOMINAL instruction that writes the nominal pulse
+  widths and maximums in one word, so the ROM March sets them and the
+  elements of all eight backgrounds still fit the 64-word ROM.
+* The controller sends the data of a register write only to unlocked
+  wrappers, so a locked wrapper that refuses the SELECT never takes the data
+  into the register it selected before.
 * A reset holds for at least two cycles.
 
 6 Reference

@@ -760,9 +760,9 @@ macro index k. The functional read port, the macro ports and their rules are
 those of the shared variant (sections 2, 8 and 9).
 
 The ROM program sets the range, macro and mode of every present wrapper and
-runs with the pulse widths and pulse maximums that each wrapper holds. They
-reset to the nominal values and can be changed through the system port before
-the program starts.
+writes the nominal pulse widths and pulse maximums to it (NOMINAL, section
+11.3). A ROM run therefore uses the same settings whatever a RAM program or
+the system port left in the wrappers.
 
 11.1 Top ports
 --------------
@@ -861,8 +861,33 @@ Opcode Name        Fields                       Action
 6      JUMP        [5:0] target                 Jumps to the target
 7      BRANCH_FAIL [5:0] target                 Jumps when the error line of a wrapper selected
                                                 for the last ELEMENT was high at its end
+8      NOMINAL     [27:0] ignored               Writes the nominal pulse settings (table below)
+                                                to every selected wrapper
 others                                          Illegal: the program ends with fail
 ====== =========== ============================ ================================================
+
+NOMINAL makes the five register writes below, in the order listed, each as a
+WRITE_REG of that register and value would. The values are the reset values
+of section 6.1.
+
+===== ============== ======== ===============================================
+Order Register       Value    Setting
+===== ============== ======== ===============================================
+1     PROG_WIDTH     512      Program pulse of 512 cycles
+2     SOFT_WIDTH     128      Soft-program pulse of 128 cycles
+3     ERASE_WIDTH    256      Erase pulse of 256 ticks
+4     ERASE_PRESCALE 255      Tick of 256 cycles
+5     MAX_PULSES     0x488    At most 8 program, 8 erase and 4 soft-program
+                              pulses
+===== ============== ======== ===============================================
+
+A register write of WRITE_REG or NOMINAL reaches a wrapper as a SELECT of the
+register followed by a data WDR update. A wrapper that is locked refuses the
+SELECT and sets its refused flag, and the controller sends the data update
+only to the selected wrappers that are unlocked. So a locked wrapper keeps
+every register, and the data never reaches the register that it selected
+before it was locked (CONTROL, for example). The same holds for
+WRAPPER_WRITE (section 11.4).
 
 A wrapper that ends an element with error sets the sticky fail flag. A
 refused element ends with finish and error like any other end, so the wait
@@ -892,7 +917,8 @@ Cmd Name            Action                                                 Refus
 5   RESUME          Leaves the halted state and resumes the wait           The controller is not halted
 6   WRAPPER_READ    Reads wrapper register addr[5:0]; a locked wrapper is  The controller is running, or the
                     read through the control WDR                           wrapper is not present
-7   WRAPPER_WRITE   Writes wrapper register addr[5:0]                      As WRAPPER_READ
+7   WRAPPER_WRITE   Writes wrapper register addr[5:0]; a locked wrapper    As WRAPPER_READ
+                    refuses it and sets its refused flag
 8   WRAPPER_CONTROL Sends wdata[5:0] as CONTROL actions (read address 0)   As WRAPPER_READ
 9   LINK_RESET      Holds the wrapper's link reset low for 2 cycles        Never
 10  (reserved)      None                                                   Always, codes 10 to 15

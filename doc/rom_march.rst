@@ -15,8 +15,9 @@ fault classes that section 2 of the article "SoC嵌入式flash存储器的内建
 lists for embedded NOR flash, with stuck-at faults added: gate program disturb (GPD), gate erase
 disturb (GED), drain program disturb (DPD), drain erase disturb (DED), read
 disturb (RD), over-erase (OE) and stuck-at (SA). The program sets the range of
-every present wrapper to the whole of its macro, runs 28 elements in continue
-mode and ends. It fills 61 of the 64 words, and the last three words hold END.
+every present wrapper to the whole of its macro, writes the nominal pulse
+settings, runs 28 elements in continue mode and ends. It fills 62 of the 64
+words, and the last two words hold END.
 
 The ROM has the ports below.
 
@@ -46,19 +47,20 @@ Address Instruction                       Effect
 2       WRITE_REG SIZE 2^SECTOR_BITS      Range is the whole macro
 3       WRITE_REG MACRO 0                 The wrapper's own macro
 4       WRITE_REG MODE 0                  Continue mode
-5..60   ELEMENT, element word (28 times)  Section 2
-61..63  END                               Program done
+5       NOMINAL                           Nominal pulse widths and maximums
+6..61   ELEMENT, element word (28 times)  Section 2
+62..63  END                               Program done
 ======= ================================= ====================================
 
-The program does not write PROG_WIDTH, SOFT_WIDTH, ERASE_WIDTH,
-ERASE_PRESCALE or MAX_PULSES. It runs with the values held in each wrapper,
-which reset to the nominal settings of the macro (program 512 cycles, soft
-program 128 cycles, erase 256 ticks of 256 cycles, at most 8 program, 8 erase
-and 4 soft-program pulses). Software can set other values with WRAPPER_WRITE
-before START. The writes were left out because the 28 elements take 56 of the
-64 words. A loop cannot shorten the program, because the background of an
-element is a constant of its word and a loop body can only repeat the same
-elements.
+The NOMINAL word writes PROG_WIDTH, SOFT_WIDTH, ERASE_WIDTH, ERASE_PRESCALE
+and MAX_PULSES of every selected wrapper with the nominal settings of the
+macro (program 512 cycles, soft program 128 cycles, erase 256 ticks of 256
+cycles, at most 8 program, 8 erase and 4 soft-program pulses). So a ROM run
+does not depend on values that a RAM program or WRAPPER_WRITE left in the
+wrappers. One word is used instead of five WRITE_REG words because the 28
+elements take 56 of the 64 words. A loop cannot shorten the program, because
+the background of an element is a constant of its word and a loop body can
+only repeat the same elements.
 
 The program writes no spare map. Every sector of every macro must be marked
 spare through the system port before START, or the first element is refused
