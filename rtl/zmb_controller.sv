@@ -64,7 +64,8 @@ module zmb_controller
     OPCODE_LOAD_COUNT  = 4'd4,
     OPCODE_LOOP        = 4'd5,
     OPCODE_JUMP        = 4'd6,
-    OPCODE_BRANCH_FAIL = 4'd7
+    OPCODE_BRANCH_FAIL = 4'd7,
+    OPCODE_NOMINAL     = 4'd8
   } opcode_e;
 
   typedef enum logic [3:0] {
@@ -122,7 +123,8 @@ module zmb_controller
     PROG_LINK,
     PROG_WAIT,
     PROG_HALTED,
-    PROG_DONE
+    PROG_DONE,
+    PROG_NOMINAL
   } prog_state_e;
 
   typedef enum logic [1:0] {
@@ -447,6 +449,11 @@ module zmb_controller
             link_state_r <= LINK_IDLE;
             if (job_two_steps_r && !job_step_r) begin
               job_step_r <= 1'b1;
+              // A locked wrapper refused the SELECT, so the data would land in
+              // the register it selected before, CONTROL for example
+              if (job_kind_r[1] == LINK_DATA_WRITE) begin
+                job_mask_r <= job_mask_r & ~i_locked & ~reset_accept;
+              end
             end else begin
               job_valid_r <= 1'b0;
               job_done_r  <= 1'b1;
@@ -504,6 +511,34 @@ module zmb_controller
   assign select_mask     = instruction[N_MACROS-1:0];
 
   // ---------------------------------------------------------------------------
+  // Nominal pulse settings
+  // ---------------------------------------------------------------------------
+  localparam int NOMINAL_WRITES = 5;
+  localparam int NOMINAL_INDEX_W = $clog2(NOMINAL_WRITES + 1);
+
+  typedef logic [NOMINAL_INDEX_W-1:0] nominal_index_t;
+
+  localparam reg_data_t MAX_PULSES_NOMINAL = REG_DATA_W'({
+    SOFT_MAX_RESET, ERASE_MAX_RESET, PROG_MAX_RESET
+  });
+
+  nominal_index_t nominal_index_r;
+  reg_addr_t      nominal_register;
+  reg_data_t      nominal_value;
+
+  // verilog_format: off
+  always_comb begin
+    case (nominal_index_r)
+      nominal_index_t'(0): begin nominal_register = REG_PROG_WIDTH;     nominal_value = REG_DATA_W'(PROG_WIDTH_RESET);     end
+      nominal_index_t'(1): begin nominal_register = REG_SOFT_WIDTH;     nominal_value = REG_DATA_W'(SOFT_WIDTH_RESET);     end
+      nominal_index_t'(2): begin nominal_register = REG_ERASE_WIDTH;    nominal_value = REG_DATA_W'(ERASE_WIDTH_RESET);    end
+      nominal_index_t'(3): begin nominal_register = REG_ERASE_PRESCALE; nominal_value = REG_DATA_W'(ERASE_PRESCALE_RESET); end
+      default:             begin nominal_register = REG_MAX_PULSES;     nominal_value = MAX_PULSES_NOMINAL;                end
+    endcase
+  end
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
   // Program sequence
   // ---------------------------------------------------------------------------
   logic [COUNT_W-1:0] count_r;
@@ -536,6 +571,11 @@ module zmb_controller
       prog_job_start     = 1'b1;
       prog_job_two_steps = 1'b1;
       prog_job_data[0]   = {WIR_SELECT, 26'd0, instruction[27:22]};
+    end else if (prog_state_r == PROG_NOMINAL) begin
+      prog_job_start     = 1'b1;
+      prog_job_two_steps = 1'b1;
+      prog_job_data[0]   = {WIR_SELECT, 26'd0, nominal_register};
+      prog_job_data[1]   = {4'd0, nominal_value};
     end
   end
 
@@ -549,6 +589,7 @@ module zmb_controller
       count_r         <= '0;
       branch_error_r  <= 1'b0;
       after_element_r <= 1'b0;
+      nominal_index_r <= nominal_index_t'(NOMINAL_WRITES);
       done_r          <= 1'b0;
       fail_r          <= 1'b0;
     end else begin
@@ -582,6 +623,11 @@ module zmb_controller
                 pc_r <= target;
               end
             end
+            OPCODE_NOMINAL: begin
+              prog_state_r    <= PROG_NOMINAL;
+              after_element_r <= 1'b0;
+              nominal_index_r <= '0;
+            end
             default: begin
               prog_state_r <= PROG_DONE;
               done_r       <= 1'b1;
@@ -602,8 +648,19 @@ module zmb_controller
         // may look at the lines from the next cycle on
         PROG_LINK: begin
           if (job_done_r) begin
-            prog_state_r <= after_element_r ? PROG_WAIT : PROG_FETCH;
+            if (after_element_r) begin
+              prog_state_r <= PROG_WAIT;
+            end else if (nominal_index_r != nominal_index_t'(NOMINAL_WRITES)) begin
+              prog_state_r <= PROG_NOMINAL;
+            end else begin
+              prog_state_r <= PROG_FETCH;
+            end
           end
+        end
+
+        PROG_NOMINAL: begin
+          prog_state_r    <= PROG_LINK;
+          nominal_index_r <= nominal_index_r + 1'b1;
         end
 
         PROG_WAIT: begin
@@ -629,15 +686,16 @@ module zmb_controller
 
       // Start from idle, done or halted
       if (sys_start) begin
-        prog_state_r   <= PROG_FETCH;
-        pc_r           <= '0;
-        ram_source_r   <= i_sys_addr[0];
-        selected_r     <= '0;
-        incomplete_r   <= '0;
-        count_r        <= '0;
-        branch_error_r <= 1'b0;
-        done_r         <= 1'b0;
-        fail_r         <= 1'b0;
+        prog_state_r    <= PROG_FETCH;
+        pc_r            <= '0;
+        ram_source_r    <= i_sys_addr[0];
+        selected_r      <= '0;
+        incomplete_r    <= '0;
+        count_r         <= '0;
+        branch_error_r  <= 1'b0;
+        done_r          <= 1'b0;
+        fail_r          <= 1'b0;
+        nominal_index_r <= nominal_index_t'(NOMINAL_WRITES);
       end
 
       // Link reset drops the wrapper from the wait
@@ -700,5 +758,20 @@ module zmb_controller
   no_wrapper_access_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sys_job_start |-> !prog_running)
   else $error("system port reached a wrapper while the program runs");
+
+  nominal_index_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    nominal_index_r <= nominal_index_t'(NOMINAL_WRITES))
+  else $error("nominal write index out of range");
+
+  nominal_only_between_elements :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    prog_state_r == PROG_NOMINAL |-> !after_element_r && !job_valid_r)
+  else $error("nominal write started inside an element or a link job");
+
+  data_write_to_unlocked_wrappers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_link_req_valid && o_link_req_kind == LINK_DATA_WRITE |-> (o_link_req_mask & i_locked) == '0)
+  else $error("register data sent to a locked wrapper");
 
 endmodule

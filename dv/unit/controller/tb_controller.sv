@@ -355,6 +355,14 @@ module tb_controller;
     return {4'd7, 22'd0, target};
   endfunction
 
+  function automatic logic [31:0] op_nominal();
+    return {4'd8, 28'd0};
+  endfunction
+
+  // Registers and values of NOMINAL, in order
+  localparam logic [5:0] NOMINAL_REGISTER[5] = '{6'h04, 6'h05, 6'h06, 6'h07, 6'h08};
+  localparam logic [21:0] NOMINAL_VALUE[5] = '{22'd512, 22'd128, 22'd256, 22'd255, 22'h488};
+
   logic [31:0] program_words[64];
 
   task automatic clear_program();
@@ -592,7 +600,7 @@ module tb_controller;
   // Every illegal opcode ends the program with fail and no link access
   task automatic test_illegal();
     logic [31:0] status;
-    for (int opcode = 8; opcode < 16; opcode++) begin
+    for (int opcode = 9; opcode < 16; opcode++) begin
       clear_program();
       program_words[0] = op_select(4'h8);
       program_words[1] = op_write_reg(6'h02, 22'h0);
@@ -845,7 +853,8 @@ module tb_controller;
     read_status(status);
     check(!status[STATUS_HALTED] && !status[STATUS_FAIL] && status[11:8] == 4'b0000,
           "START from HALTED");
-    expect_write_reg(4'h1, 6'h02, 22'h3, "new program");
+    expect_link(WIR_UPDATE, 4'h1, {4'd2, 26'd0, 6'h02}, "new program select");
+    expect_link(DATA_WRITE, 4'h0, 36'h3, "new program data kept from the locked wrapper");
     wait_done(500);
     check(u_links.refused[0], "write to the locked wrapper not refused by it");
     sys_refused(CMD_WRITE_SPARE, 0, 8'd0, 32'h1);
@@ -906,6 +915,159 @@ module tb_controller;
     end
   endtask
 
+  task automatic expect_nominal(input logic [3:0] select_mask, input logic [3:0] data_mask,
+                                input string what);
+    for (int i = 0; i < 5; i++) begin
+      expect_link(WIR_UPDATE, select_mask, {4'd2, 26'd0, NOMINAL_REGISTER[i]}, $sformatf(
+                  "%s select %0d", what, i));
+      expect_link(DATA_WRITE, data_mask, {14'd0, NOMINAL_VALUE[i]}, $sformatf(
+                  "%s write %0d", what, i));
+    end
+  endtask
+
+  function automatic bit holds_nominal(input int wrapper);
+    for (int i = 0; i < 5; i++) begin
+      if (u_links.register_word[wrapper][NOMINAL_REGISTER[i]] != 32'(NOMINAL_VALUE[i])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // NOMINAL from the ROM and the RAM over settings left by the system port
+  task automatic test_nominal();
+    logic [31:0] rdata;
+    logic [31:0] status;
+
+    for (int k = 0; k < N_MACROS; k++) begin
+      for (int i = 0; i < 5; i++) begin
+        sys_ok(CMD_WRAPPER_WRITE, k, 8'(NOMINAL_REGISTER[i]), 32'h10 + 32'(i), rdata);
+        expect_link(WIR_UPDATE, 4'(1 << k), {4'd2, 26'd0, NOMINAL_REGISTER[i]}, "other setting");
+        expect_link(DATA_WRITE, 4'(1 << k), 36'h10 + 36'(i), "other setting data");
+      end
+      check(!holds_nominal(k), "other settings not written");
+    end
+
+    // fields 27:0 are ignored
+    clear_program();
+    program_words[0] = op_select(4'h5);
+    program_words[1] = {4'd8, 28'hFFF_FFFF};
+    program_words[2] = op_write_reg(6'h02, 22'h1);
+    program_words[3] = op_select(4'hF);
+    program_words[4] = op_nominal();
+    program_words[5] = op_end();
+    load_rom();
+    start(1'b0);
+    expect_nominal(4'h5, 4'h5, "ROM NOMINAL on two");
+    wait_cycles(LATENCY + 1);
+    check(holds_nominal(0) && holds_nominal(2), "nominal settings of the selected wrappers");
+    check(!holds_nominal(1) && !holds_nominal(3), "unselected wrappers written");
+    expect_write_reg(4'h5, 6'h02, 22'h1, "WRITE_REG after NOMINAL");
+    expect_nominal(4'hF, 4'hF, "ROM NOMINAL on four");
+    wait_done(2000);
+    expect_quiet("after the ROM program");
+    read_status(status);
+    check(status[STATUS_DONE] && !status[STATUS_FAIL], "ROM program with NOMINAL failed");
+    for (int k = 0; k < N_MACROS; k++) check(holds_nominal(k), "nominal settings after the ROM");
+
+    // RAM program, NOMINAL on both sides of an element
+    for (int i = 0; i < 5; i++) begin
+      sys_ok(CMD_WRAPPER_WRITE, 1, 8'(NOMINAL_REGISTER[i]), 32'd3, rdata);
+      log_read += 2;
+    end
+    clear_program();
+    program_words[0] = op_select(4'h2);
+    program_words[1] = op_nominal();
+    program_words[2] = op_element();
+    program_words[3] = 32'h0000_0B0B;
+    program_words[4] = op_nominal();
+    program_words[5] = op_end();
+    load_ram();
+    plan(1, 0, OUTCOME_OK, 60);
+    start(1'b1);
+    expect_nominal(4'h2, 4'h2, "RAM NOMINAL");
+    wait_cycles(LATENCY + 1);
+    check(holds_nominal(1), "nominal settings from the RAM");
+    expect_element(4'h2, 32'h0000_0B0B, "element after NOMINAL");
+    expect_nominal(4'h2, 4'h2, "RAM NOMINAL after the element");
+    check(u_links.log_cycle[log_read-10] > u_links.finish_cycle[1], "NOMINAL inside the wait");
+    wait_done(2000);
+    expect_quiet("after the RAM program");
+    check(!fail, "RAM program with NOMINAL failed");
+  endtask
+
+  // A locked wrapper gets the SELECTs of NOMINAL only, and a link reset
+  // drops its wrapper from the writes that remain
+  task automatic test_nominal_locked();
+    logic [31:0] rdata;
+    logic [31:0] status;
+    int          log_before;
+
+    clear_program();
+    program_words[0]  = op_select(4'hF);
+    program_words[1]  = op_element();
+    program_words[2]  = 32'h0000_0C0C;
+    program_words[3]  = op_end();
+    program_words[10] = op_select(4'hF);
+    program_words[11] = op_nominal();
+    program_words[12] = op_end();
+    load_rom();
+    plan(3, 0, OUTCOME_HALT, 40);
+    start(1'b0);
+    expect_element(4'hF, 32'h0000_0C0C, "halting element");
+    wait_halted(1000);
+    sys_ok(CMD_WRAPPER_WRITE, 3, 8'h04, 32'h77, rdata);
+    expect_link(WIR_UPDATE, 4'h8, {4'd2, 32'h4}, "system write select to the locked wrapper");
+    expect_link(DATA_WRITE, 4'h0, 36'h77, "system write data kept from the locked wrapper");
+    check(u_links.refused[3], "system write to the locked wrapper not refused");
+
+    // START from HALTED, wrapper 3 stays locked
+    program_words[0] = op_jump(6'd10);
+    load_rom();
+    start(1'b0);
+    expect_nominal(4'hF, 4'h7, "NOMINAL with a locked wrapper");
+    wait_done(2000);
+    expect_quiet("after NOMINAL with a locked wrapper");
+    check(locked[3] && halted[3], "locked wrapper released by NOMINAL");
+    check(!holds_nominal(3), "locked wrapper took the nominal settings");
+    for (int k = 0; k < 3; k++) check(holds_nominal(k), "unlocked wrapper without nominal settings");
+    sys_ok(CMD_WRAPPER_CONTROL, 3, 8'd0, 32'h2, rdata);
+    expect_link(CONTROL_WRITE, 4'h8, 36'h2, "abort of the halted wrapper");
+    wait_cycles(3);
+    check(!locked[3], "wrapper still locked after abort");
+
+    // link reset at each point of the NOMINAL writes
+    for (int offset = 0; offset < 10 * (LATENCY + 3); offset += 7) begin
+      for (int k = 0; k < N_MACROS; k++) begin
+        for (int i = 0; i < 5; i++) u_links.register_word[k][NOMINAL_REGISTER[i]] = 32'd1;
+      end
+      clear_program();
+      program_words[0] = op_select(4'hF);
+      program_words[1] = op_nominal();
+      program_words[2] = op_write_reg(6'h01, 22'h2);
+      load_rom();
+      start(1'b0);
+      log_before = u_links.log_count;
+      wait_cycles(offset);
+      sys_ok(CMD_LINK_RESET, 2, 8'd0, 32'd0, rdata);
+      wait_done(2000);
+      check(u_links.log_count - log_before == 12, $sformatf(
+            "link reset %0d cycles into NOMINAL: %0d requests", offset, u_links.log_count - log_before));
+      for (int i = log_before; i < u_links.log_count; i++) begin
+        if (u_links.log_cycle[i] >= reset_request_cycle)
+          check(u_links.log_mask[i] == 4'hB, "reset wrapper still written");
+        else
+          check(u_links.log_mask[i] == 4'hF || u_links.log_mask[i] == 4'hB,
+                "unselected wrapper written");
+      end
+      for (int k = 0; k < N_MACROS; k++) begin
+        if (k != 2) check(holds_nominal(k), "NOMINAL incomplete after a link reset");
+      end
+      read_status(status);
+      check(status[STATUS_INCOMPLETE+:4] == 4'b0100 && status[STATUS_FAIL] && status[STATUS_DONE],
+            "status after a link reset in NOMINAL");
+      log_read = u_links.log_count;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -934,6 +1096,8 @@ module tb_controller;
       "refused":           test_refused();
       "halt_exit":         test_halt_exit();
       "link_reset_timing": test_link_reset_timing();
+      "nominal":           test_nominal();
+      "nominal_locked":    test_nominal_locked();
       default:             fail_test({"unknown test ", test_name});
     endcase
 
