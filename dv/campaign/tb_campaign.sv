@@ -48,6 +48,10 @@ module tb_campaign;
   localparam int OPCODE_LOOP = 5;
   localparam int OPCODE_JUMP = 6;
   localparam int OPCODE_BRANCH_FAIL = 7;
+  localparam int OPCODE_NOMINAL = 8;
+
+  // Pulse maximums that NOMINAL writes: 8 program, 8 erase, 4 soft program
+  localparam int NOMINAL_MAX_PULSES = 'h488;
 
   // ---------------------------------------------------------------------------
   // Clock, reset, watchdog
@@ -351,8 +355,7 @@ module tb_campaign;
     word     = rom_data;
   endtask
 
-  // The ROM March takes its pulse widths from the wrapper, so they are set
-  // before the program: the reset values, or the campaign's scaled ones
+  // The widths of a run: the nominal values, or the campaign's scaled ones
   task automatic write_widths(bit scaled);
     prog_width     = scaled ? SCALED_PROG_WIDTH : PROG_WIDTH_RESET;
     soft_width     = scaled ? SCALED_SOFT_WIDTH : SOFT_WIDTH_RESET;
@@ -395,6 +398,7 @@ module tb_campaign;
     int        loop_count;
     bit        last_error;
     bit [ 3:0] mask;
+    bit        nominal_seen;
 
     records.delete();
     record_fields.delete();
@@ -408,7 +412,7 @@ module tb_campaign;
     loop_count     = 0;
     last_error     = 1'b0;
     mask           = 4'h0;
-    write_widths(scaled);
+    nominal_seen   = 1'b0;
 
     // The program is replayed as the controller would issue it
     forever begin
@@ -433,10 +437,21 @@ module tb_campaign;
           apply_widths();
         end
 
+        // Replayed as writes of the run's widths, which the model counts in
+        // units of the configured width, so scaled runs stay short
+        OPCODE_NOMINAL: begin
+          if (mask[0]) begin
+            write_widths(scaled);
+            apb_write(REG_MAX_PULSES, NOMINAL_MAX_PULSES);
+          end
+          nominal_seen = 1'b1;
+        end
+
         OPCODE_ELEMENT: begin
           bit [31:0] element;
           fetch(pc, element);
           pc = (pc + 1) % 64;
+          if (elements_run == 0) check(nominal_seen, "the ROM runs an element before NOMINAL");
           if (mask[0]) begin
             run_element(element);
             apb_read(REG_STATUS, status);

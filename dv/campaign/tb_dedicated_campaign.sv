@@ -30,12 +30,15 @@ module tb_dedicated_campaign;
 
   // System port commands
   localparam logic [3:0] SYS_STATUS = 4'd0;
+  localparam logic [3:0] SYS_LOAD_RAM = 4'd1;
   localparam logic [3:0] SYS_WRITE_SPARE = 4'd2;
   localparam logic [3:0] SYS_START = 4'd4;
   localparam logic [3:0] SYS_WRAPPER_READ = 4'd6;
   localparam logic [3:0] SYS_WRAPPER_WRITE = 4'd7;
 
+  localparam int OPCODE_END = 0;
   localparam int OPCODE_ELEMENT = 3;
+  localparam int OPCODE_NOMINAL = 8;
 
   // Word of the in-word disturb test
   localparam logic [16:0] PAIR_WORD = 17'h2B;
@@ -188,6 +191,7 @@ module tb_dedicated_campaign;
   int errors;
   int checks;
   bit [31:0] rom_words[PROGRAM_WORDS];
+  bit rom_fetched = 1'b0;
 
   function automatic void error(string text);
     errors++;
@@ -244,9 +248,32 @@ module tb_dedicated_campaign;
       rom_read    = 1'b0;
       rom_words[pc] = rom_data;
     end
+    rom_fetched = 1'b1;
   endtask
 
-  // The ROM March takes its pulse widths from each wrapper
+  // The ROM's words without its NOMINAL word, which would restore the nominal
+  // widths, run from the RAM at the scaled widths written before START
+  task automatic load_scaled_program();
+    int ram_pc = 0;
+    int dropped = 0;
+    if (!rom_fetched) fetch_rom();
+    for (int pc = 0; pc < PROGRAM_WORDS; pc++) begin
+      if (int'(rom_words[pc][31:28]) == OPCODE_NOMINAL) begin
+        dropped++;
+        continue;
+      end
+      sys_command(SYS_LOAD_RAM, 0, ram_pc, rom_words[pc]);
+      ram_pc++;
+      if (int'(rom_words[pc][31:28]) == OPCODE_ELEMENT && pc + 1 < PROGRAM_WORDS) begin
+        pc++;
+        sys_command(SYS_LOAD_RAM, 0, ram_pc, rom_words[pc]);
+        ram_pc++;
+      end
+    end
+    for (; ram_pc < PROGRAM_WORDS; ram_pc++) sys_command(SYS_LOAD_RAM, 0, ram_pc, OPCODE_END);
+    check(dropped == 1, $sformatf("the ROM holds %0d NOMINAL words, expected 1", dropped));
+  endtask
+
   task automatic write_scaled_widths();
     for (int m = 0; m < N_MACROS; m++) begin
       sys_command(SYS_WRAPPER_WRITE, m, int'(REG_PROG_WIDTH), SCALED_PROG_WIDTH);
@@ -282,13 +309,16 @@ module tb_dedicated_campaign;
       sys_command(SYS_WRITE_SPARE, m, 0, 32'((64'd1 << SECTORS) - 1));
       sys_command(SYS_WRITE_SPARE, m, 1, 32'd0);
     end
-    if (scaled_widths) write_scaled_widths();
+    if (scaled_widths) begin
+      write_scaled_widths();
+      load_scaled_program();
+    end
   endtask
 
-  // START accepted to the rise of done, in cycles
-  task automatic run_program(output longint unsigned run_cycles);
+  // START accepted to the rise of done, in cycles. Scaled runs start the RAM.
+  task automatic run_program(input bit scaled_widths, output longint unsigned run_cycles);
     longint unsigned start_cycle;
-    sys_command(SYS_START, 0, 0, 32'd0);
+    sys_command(SYS_START, 0, scaled_widths ? 1 : 0, 32'd0);
     start_cycle = cycle;
     do @(posedge clk); while (done !== 1'b1);
     run_cycles = cycle - start_cycle;
@@ -345,7 +375,7 @@ module tb_dedicated_campaign;
       end
 
     prepare_run(1'b0);
-    run_program(run_cycles);
+    run_program(1'b0, run_cycles);
     check(fail === 1'b0, "fault-free run ended with fail");
     for (int m = 0; m < N_MACROS; m++) begin
       logged(m, count);
@@ -388,7 +418,7 @@ module tb_dedicated_campaign;
     check(ratio <= 1.02, "ROM March run time over 1.02");
   endtask
 
-  // The ROM program from START ROM at scaled widths, one fault per macro a run
+  // The ROM's elements from the RAM at scaled widths, one fault per macro a run
   task automatic test_campaign();
     int              campaign_seed;
     int              first;
@@ -420,7 +450,7 @@ module tb_dedicated_campaign;
         if (faults[m] == null) $fatal(1, "TEST FAILED: fault %0d could not be drawn", index + m);
         cells[m].add_fault(faults[m]);
       end
-      run_program(run_cycles);
+      run_program(1'b1, run_cycles);
 
       for (int m = 0; m < N_MACROS && index + m < first + count; m++) begin
         int kind = (index + m) % KINDS;
@@ -483,7 +513,7 @@ module tb_dedicated_campaign;
       faults[m].amount         = PROGRAM_DISTURB_MIN;
       cells[m].add_fault(faults[m]);
     end
-    run_program(run_cycles);
+    run_program(1'b1, run_cycles);
     check(fail === 1'b1, "the program ended without fail");
 
     // The log head is the first record of each wrapper

@@ -58,6 +58,7 @@ package tb_dedicated_pkg;
   localparam logic [3:0] OPC_LOOP = 4'd5;
   localparam logic [3:0] OPC_JUMP = 4'd6;
   localparam logic [3:0] OPC_BRANCH_FAIL = 4'd7;
+  localparam logic [3:0] OPC_NOMINAL = 4'd8;
 
   function automatic bit [31:0] ins_end();
     return {OPC_END, 28'd0};
@@ -89,6 +90,10 @@ package tb_dedicated_pkg;
 
   function automatic bit [31:0] ins_branch_fail(int target);
     return {OPC_BRANCH_FAIL, 22'd0, 6'(target)};
+  endfunction
+
+  function automatic bit [31:0] ins_nominal();
+    return {OPC_NOMINAL, 28'd0};
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -605,6 +605,153 @@ module tb_dedicated_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: the ROM program sets the nominal pulse settings
+  // ---------------------------------------------------------------------------
+  // Nominal settings of the specification, in the order NOMINAL writes them
+  localparam reg_addr_t NOMINAL_REGISTER[5] = '{
+      REG_PROG_WIDTH, REG_SOFT_WIDTH, REG_ERASE_WIDTH, REG_ERASE_PRESCALE, REG_MAX_PULSES
+  };
+  localparam int NOMINAL_VALUE[5] = '{512, 128, 256, 255, 'h488};
+  localparam int NOMINAL_PROGRAM_CYCLES = 512;
+  localparam int NOMINAL_SOFT_CYCLES = 128;
+  localparam int NOMINAL_ERASE_CYCLES = 256 * 256;
+
+  // ROM March pulses of a fault-free run, per macro
+  localparam int ROM_PROGRAM_PULSES = 16 * WORDS;
+  localparam int ROM_SECTOR_ERASES = SECTORS;
+  localparam int ROM_MASS_ERASES = 11;
+
+  task automatic check_settings(int wrapper, int values[5], string what);
+    bit [31:0] word;
+    for (int i = 0; i < 5; i++) begin
+      wrapper_read(wrapper, NOMINAL_REGISTER[i], word);
+      check(word == 32'(values[i]), $sformatf(
+            "wrapper %0d %s: register %02h holds %0h, expected %0h", wrapper, what,
+            NOMINAL_REGISTER[i], word, values[i]));
+    end
+  endtask
+
+  // A RAM program leaves other settings in wrappers 0 and 1, system writes in
+  // wrappers 2 and 3. The ROM program that follows pulses at nominal widths.
+  task automatic test_rom_nominal();
+    int        ram_values   [5] = '{8, 4, 4, 1, 'h111};
+    int        system_values[5] = '{16, 6, 3, 2, 'h222};
+    bit [31:0] words        [$];
+    bit [31:0] status;
+    int        programs;
+    int        erases;
+    int        mass_erases;
+
+    cycle_limit = cycle + 4_000_000;
+    prepare(1'b1);
+
+    words.push_back(ins_select('h3));
+    for (int i = 0; i < 5; i++) words.push_back(ins_write_reg(NOMINAL_REGISTER[i], ram_values[i]));
+    words.push_back(ins_end());
+    load_program(words);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(10_000);
+    check(done === 1'b1 && fail === 1'b0, "settings program did not end done and clean");
+    for (int m = 2; m < N_MACROS; m++)
+      for (int i = 0; i < 5; i++)
+        sys_command(SYS_WRAPPER_WRITE, m, int'(NOMINAL_REGISTER[i]), 32'(system_values[i]));
+    for (int m = 0; m < N_MACROS; m++)
+      check_settings(m, m < 2 ? ram_values : system_values, "before the ROM program");
+
+    sys_command(SYS_START, 0, 0, 32'd0);
+    wait_done_or_halted(3_000_000);
+    check(done === 1'b1 && halted === 1'b0 && fail === 1'b0,
+          "ROM program did not end done and clean");
+
+    for (int m = 0; m < N_MACROS; m++) begin
+      check_settings(m, NOMINAL_VALUE, "after the ROM program");
+      wrapper_read(m, REG_STATUS, status);
+      check(status[STATUS_END_CODE+:4] == END_OK && status[STATUS_LOG_COUNT+:5] == 0, $sformatf(
+            "wrapper %0d: STATUS %08h after the ROM program", m, status));
+      programs    = 0;
+      erases      = 0;
+      mass_erases = 0;
+      foreach (cells[m].op_log[i]) begin
+        zmb_flash_op op = cells[m].op_log[i];
+        case (op.kind)
+          FLASH_PROGRAM: begin
+            programs++;
+            check(op.pulse_cycles == NOMINAL_PROGRAM_CYCLES && !op.aborted, $sformatf(
+                  "macro %0d: %s", m, op.to_string()));
+          end
+          FLASH_SOFT_PROGRAM:
+          check(op.pulse_cycles == NOMINAL_SOFT_CYCLES, $sformatf("macro %0d: %s", m,
+                                                                  op.to_string()));
+          FLASH_ERASE, FLASH_MASS_ERASE: begin
+            if (op.kind == FLASH_ERASE) erases++;
+            else mass_erases++;
+            check(op.pulse_cycles == NOMINAL_ERASE_CYCLES && !op.aborted, $sformatf(
+                  "macro %0d: %s", m, op.to_string()));
+          end
+          default: ;
+        endcase
+      end
+      $display("macro %0d: %0d program pulses, %0d sector and %0d mass erase pulses", m, programs,
+               erases, mass_erases);
+      check(programs == ROM_PROGRAM_PULSES && erases == ROM_SECTOR_ERASES &&
+            mass_erases == ROM_MASS_ERASES, $sformatf("macro %0d: pulse counts", m));
+    end
+  endtask
+
+  // A wrapper halted with CONTROL as its selected register stays halted, with
+  // its log, through the register writes of a ROM program started from HALTED
+  task automatic test_rom_nominal_locked();
+    bit       [31:0] words      [$];
+    bit       [31:0] word;
+    element_t        read_zeros;
+    int              other_values[5] = '{8, 4, 4, 1, 'h111};
+
+    cycle_limit = cycle + 1_000_000;
+    prepare(1'b0);
+
+    // read-0 of D0 on the erased macro fails at its first word
+    read_zeros = element(1'b0, 1, OP_READ0, 3'd0, 3'd0, 0, 1'b0, COUNT_BINARY, 1'b0, 1'b0, 7);
+    words.push_back(ins_select('h1));
+    words.push_back(ins_write_reg(REG_START_ADDR, 0));
+    words.push_back(ins_write_reg(REG_SIZE, 1));
+    words.push_back(ins_write_reg(REG_MODE, 1));
+    for (int i = 0; i < 5; i++)
+      words.push_back(ins_write_reg(NOMINAL_REGISTER[i], other_values[i]));
+    words.push_back(ins_write_reg(REG_CONTROL, 0));
+    add_element(words, read_zeros);
+    words.push_back(ins_end());
+    load_program(words);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(10_000);
+    check(halted === 1'b1, "read-0 element did not halt");
+    wrapper_read(0, REG_STATUS, word);
+    check(word[STATUS_HALTED] && word[STATUS_BUSY] && word[STATUS_LOG_COUNT+:5] == 1 &&
+          !word[STATUS_REFUSED], $sformatf("wrapper 0: STATUS %08h when halted", word));
+
+    // the ROM program's writes and its first element meet the locked wrapper
+    sys_command(SYS_START, 0, 0, 32'd0);
+    wait_done_or_halted(10_000);
+    check(halted === 1'b1, "ROM program did not halt on the halted wrapper");
+    wrapper_read(0, REG_STATUS, word);
+    check(word[STATUS_HALTED] && word[STATUS_BUSY] && word[STATUS_REFUSED] &&
+          !word[STATUS_ABORTED] && word[STATUS_LOG_COUNT+:5] == 1, $sformatf(
+          "wrapper 0: STATUS %08h after the ROM program's writes", word));
+    wrapper_read(0, REG_ELEMENT, word);
+    check(word == 32'(read_zeros), $sformatf("wrapper 0: ELEMENT %08h", word));
+    wrapper_read(0, REG_LOG_ADDR, word);
+    check(word == err_word(17'h0, 0, 0, FAIL_READ, 0), $sformatf("wrapper 0: LOG_ADDR %08h", word));
+    check_settings(0, other_values, "locked");
+
+    // abort the halted wrapper and end the ROM run by reset
+    wrapper_control(0, 1 << CONTROL_ABORT);
+    repeat (10) @(negedge clk);
+    wrapper_read(0, REG_STATUS, word);
+    check(word[STATUS_FINISH] && word[STATUS_ABORTED] && !word[STATUS_BUSY], $sformatf(
+          "wrapper 0: STATUS %08h after abort", word));
+    reset_dut();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test: RAM program with every control instruction
   // ---------------------------------------------------------------------------
   task automatic test_ram_program();
@@ -1488,6 +1635,8 @@ module tb_dedicated_top #(
       "spare_lock":        test_spare_lock();
       "ahb_traffic":       test_ahb_traffic();
       "system_port":       test_system_port();
+      "rom_nominal":       test_rom_nominal();
+      "rom_nominal_locked": test_rom_nominal_locked();
       default:             error($sformatf("unknown test %s", test));
     endcase
 
