@@ -655,8 +655,10 @@ module tb_dedicated_top #(
     for (int m = 2; m < N_MACROS; m++)
       for (int i = 0; i < 5; i++)
         sys_command(SYS_WRAPPER_WRITE, m, int'(NOMINAL_REGISTER[i]), 32'(system_values[i]));
-    for (int m = 0; m < N_MACROS; m++)
-      check_settings(m, m < 2 ? ram_values : system_values, "before the ROM program");
+    for (int m = 0; m < N_MACROS; m++) begin
+      if (m < 2) check_settings(m, ram_values, "before the ROM program");
+      else check_settings(m, system_values, "before the ROM program");
+    end
 
     sys_command(SYS_START, 0, 0, 32'd0);
     wait_done_or_halted(3_000_000);
