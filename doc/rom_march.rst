@@ -235,7 +235,7 @@ The ROM program was run on the small geometry of the top-level tests
 Measurement                             Build     Result         Limit  Make target
 ======================================= ========= ============== ====== ============================================
 Run time, nominal widths, one macro     Shared    1.0033         1.02   ``make test`` (campaign_rom_run_time)
-Run time, nominal widths, four macros   Dedicated 1.0039         1.02   ``make test`` (dedicated_rom_run_time)
+Run time, nominal widths, four macros   Dedicated 1.0041         1.02   ``make test`` (dedicated_rom_run_time)
 Fault detection, 2,000 faults           Dedicated 100.00%        98%    ``make campaign``
 Fault detection, 2,000 faults           Shared    100.00%        98%    ``make test`` (campaign_shared)
 GPD in one word, every bit pair         Shared    5,112 of 5,112 All    ``make test`` (campaign_gpd_pairs)
@@ -251,11 +251,15 @@ The campaign draws one fault per run, the kinds in turn (286 disturb and
 read-disturb faults of each kind, 285 OE and 285 SA). A run detects its fault
 when it logs any record, OVER_ERASE_REPAIRED included. The campaign runs at
 scaled widths (program 8, soft program 4, erase 4 ticks of 2 cycles), which
-are written to the wrappers before the program and which the model counts in
-units of the configured width. Two fault runs (OE and SA0) at both nominal and
-scaled widths gave the same records. The dedicated build runs the ROM itself
-from START, one fault per macro and run. The shared build replays the ROM's
-instructions as APB accesses from the testbench.
+the model counts in units of the configured width. Two fault runs (OE and
+SA0) at both nominal and scaled widths gave the same records. The NOMINAL
+word of the ROM would restore the nominal widths, so the dedicated build runs
+the ROM's other words from the instruction RAM, one fault per macro and run,
+after the scaled widths are written over the system port. The shared build
+replays the ROM's instructions as APB accesses from the testbench, and its
+NOMINAL word as writes of the run's widths. The ROM program itself, NOMINAL
+included, runs from START at nominal widths in dedicated_rom_run_time and in
+the dedicated top tests dedicated_rom_faults and dedicated_rom_nominal.
 
 Each fault is a randomized transaction (``fault_draw`` in
 ``dv/campaign/tb_campaign_pkg.sv``) with the kind, the aggressor cell, the
@@ -305,8 +309,9 @@ campaign_gpd_pairs         Shared    GPD in one word at every ordered bit pair, 
                                      by a read of its word with the victim bit 0
 dedicated_rom_run_time     Dedicated Run-time target from START ROM, four macros,
                                      fault-free, nothing logged
-dedicated_campaign_share   Dedicated Faults 0 to 399 of the campaign
+dedicated_campaign_share   Dedicated Faults 0 to 399 of the campaign, run from the RAM
 dedicated_gpd_pairs        Dedicated GPD in one word, one pair a macro (aggressor and
                                      victim bits 68 and 4, 4 and 68, 36 and 4, 70 and
-                                     38), first record at the victim word
+                                     38), first record at the victim word, run from
+                                     the RAM
 ========================== ========= ================================================
