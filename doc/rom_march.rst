@@ -15,8 +15,9 @@ fault classes that section 2 of the article "SoC嵌入式flash存储器的内建
 lists for embedded NOR flash, with stuck-at faults added: gate program disturb (GPD), gate erase
 disturb (GED), drain program disturb (DPD), drain erase disturb (DED), read
 disturb (RD), over-erase (OE) and stuck-at (SA). The program sets the range of
-every present wrapper to the whole of its macro, runs 28 elements in continue
-mode and ends. It fills 61 of the 64 words, and the last three words hold END.
+every present wrapper to the whole of its macro, writes the nominal pulse
+settings, runs 28 elements in continue mode and ends. It fills 62 of the 64
+words, and the last two words hold END.
 
 The ROM has the ports below.
 
@@ -46,19 +47,20 @@ Address Instruction                       Effect
 2       WRITE_REG SIZE 2^SECTOR_BITS      Range is the whole macro
 3       WRITE_REG MACRO 0                 The wrapper's own macro
 4       WRITE_REG MODE 0                  Continue mode
-5..60   ELEMENT, element word (28 times)  Section 2
-61..63  END                               Program done
+5       NOMINAL                           Nominal pulse widths and maximums
+6..61   ELEMENT, element word (28 times)  Section 2
+62..63  END                               Program done
 ======= ================================= ====================================
 
-The program does not write PROG_WIDTH, SOFT_WIDTH, ERASE_WIDTH,
-ERASE_PRESCALE or MAX_PULSES. It runs with the values held in each wrapper,
-which reset to the nominal settings of the macro (program 512 cycles, soft
-program 128 cycles, erase 256 ticks of 256 cycles, at most 8 program, 8 erase
-and 4 soft-program pulses). Software can set other values with WRAPPER_WRITE
-before START. The writes were left out because the 28 elements take 56 of the
-64 words. A loop cannot shorten the program, because the background of an
-element is a constant of its word and a loop body can only repeat the same
-elements.
+The NOMINAL word writes PROG_WIDTH, SOFT_WIDTH, ERASE_WIDTH, ERASE_PRESCALE
+and MAX_PULSES of every selected wrapper with the nominal settings of the
+macro (program 512 cycles, soft program 128 cycles, erase 256 ticks of 256
+cycles, at most 8 program, 8 erase and 4 soft-program pulses). So a ROM run
+does not depend on values that a RAM program or WRAPPER_WRITE left in the
+wrappers. One word is used instead of five WRITE_REG words because the 28
+elements take 56 of the 64 words. A loop cannot shorten the program, because
+the background of an element is a constant of its word and a loop body can
+only repeat the same elements.
 
 The program writes no spare map. Every sector of every macro must be marked
 spare through the system port before START, or the first element is refused
@@ -233,7 +235,7 @@ The ROM program was run on the small geometry of the top-level tests
 Measurement                             Build     Result         Limit  Make target
 ======================================= ========= ============== ====== ============================================
 Run time, nominal widths, one macro     Shared    1.0033         1.02   ``make test`` (campaign_rom_run_time)
-Run time, nominal widths, four macros   Dedicated 1.0039         1.02   ``make test`` (dedicated_rom_run_time)
+Run time, nominal widths, four macros   Dedicated 1.0041         1.02   ``make test`` (dedicated_rom_run_time)
 Fault detection, 2,000 faults           Dedicated 100.00%        98%    ``make campaign``
 Fault detection, 2,000 faults           Shared    100.00%        98%    ``make test`` (campaign_shared)
 GPD in one word, every bit pair         Shared    5,112 of 5,112 All    ``make test`` (campaign_gpd_pairs)
@@ -249,12 +251,16 @@ The campaign draws one fault per run, the kinds in turn (286 disturb and
 read-disturb faults of each kind, 285 OE and 285 SA). A run detects its fault
 when it logs any record, OVER_ERASE_REPAIRED included. The campaign runs at
 scaled widths (program 8, soft program 4, erase 4 ticks of 2 cycles), which
-are written to the wrappers before the program and which the model counts in
-units of the configured width. Two fault runs (OE and SA0) at both nominal and
-scaled widths gave the same records (``make test``, campaign_width_scaling
-and campaign_width_scaling_sa). The dedicated build runs the ROM itself
-from START, one fault per macro and run. The shared build replays the ROM's
-instructions as APB accesses from the testbench.
+the model counts in units of the configured width. Two fault runs (OE and
+SA0) at both nominal and scaled widths gave the same records (``make test``,
+campaign_width_scaling and campaign_width_scaling_sa). The NOMINAL word of
+the ROM would restore the nominal widths, so the dedicated build runs the
+ROM's other words from the instruction RAM, one fault per macro and run,
+after the scaled widths are written over the system port. The shared build
+replays the ROM's instructions as APB accesses from the testbench, and its
+NOMINAL word as writes of the run's widths. The ROM program itself, NOMINAL
+included, runs from START at nominal widths in dedicated_rom_run_time and in
+the dedicated top tests dedicated_rom_faults and dedicated_rom_nominal.
 
 Each fault is a randomized transaction (``fault_draw`` in
 ``dv/campaign/tb_campaign_pkg.sv``) with the kind, the aggressor cell, the
@@ -304,8 +310,9 @@ campaign_gpd_pairs         Shared    GPD in one word at every ordered bit pair, 
                                      by a read of its word with the victim bit 0
 dedicated_rom_run_time     Dedicated Run-time target from START ROM, four macros,
                                      fault-free, nothing logged
-dedicated_campaign_share   Dedicated Faults 0 to 399 of the campaign
+dedicated_campaign_share   Dedicated Faults 0 to 399 of the campaign, run from the RAM
 dedicated_gpd_pairs        Dedicated GPD in one word, one pair a macro (aggressor and
                                      victim bits 68 and 4, 4 and 68, 36 and 4, 70 and
-                                     38), first record at the victim word
+                                     38), first record at the victim word, run from
+                                     the RAM
 ========================== ========= ================================================
