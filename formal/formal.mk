@@ -5,7 +5,7 @@
 FORMAL_DIR     := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 420
 FORMAL_JOBS    ?=
-FORMAL_RTL     := $(filter-out rtl/zmb_dedicated_top.sv,$(wildcard rtl/zmb_*.sv))
+FORMAL_RTL     := $(wildcard rtl/zmb_*.sv)
 
 .PHONY: formal
 

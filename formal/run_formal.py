@@ -140,7 +140,7 @@ def main():
     # Summary
     known = load_known(args.known)
     print()
-    print(f"{'Job':<26} {'Property set':<54} {'Engine':<16} {'Proof':<32} {'Result':<10} Time")
+    print(f"{'Job':<36} {'Property set':<54} {'Engine':<16} {'Proof':<32} {'Result':<10} Time")
     failed = 0
     known_failed = 0
     for job in jobs:
@@ -148,7 +148,7 @@ def main():
         if result == "FAIL" and job["name"] in known:
             result = "KNOWN-FAIL"
         print(
-            f"{job['name']:<26} {job['title']:<54} {job['engine']:<16} {job['kind']:<32} "
+            f"{job['name']:<36} {job['title']:<54} {job['engine']:<16} {job['kind']:<32} "
             f"{result:<10} {job['seconds']:.0f} s"
         )
         if job["result"] == "FAIL":
