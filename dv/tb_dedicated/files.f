@@ -6,3 +6,5 @@ dv/tb_dedicated/tb_dedicated_pkg.sv
 dv/tb_dedicated/tb_dedicated_probe.sv
 dv/tb_dedicated/tb_dedicated_top.sv
 dv/tb_dedicated/tb_dedicated_tacc.sv
+dv/tb/tb_read_latency_checks.sv
+dv/tb_dedicated/tb_dedicated_latency_bind.sv
