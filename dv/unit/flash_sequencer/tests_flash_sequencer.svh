@@ -1303,6 +1303,92 @@ task automatic test_abort_preempt_latency();
 endtask
 
 // -----------------------------------------------------------------------------
+// Aborts meeting a waiting functional read
+// -----------------------------------------------------------------------------
+// A preempt in the first cycles of a test read waits for that read to end. An
+// abort in its last cycles ends the command, and the wait must stay within
+// the bound of the specification.
+task automatic test_abort_read_preempt_latency();
+  queue_op_t ops[$];
+  longint    stamp;
+  longint    lead;
+  int        reads_before;
+  arb_keep_max = 1;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  for (int i = 0; i < 4; i++) ops.push_back(make_op(QOP_READ, 16 + i, cfg_content[16+i], i));
+  ops.push_back(end_op());
+
+  // Start of the second read in a run without preempt
+  sweep_round_begin();
+  expect_command(ops);
+  launch(ops, NO_PREEMPT, stamp);
+  wait_end(stamp);
+  finish_checks();
+  check_that(count_kind(TR_READ, 0) == 4, "test reads missing in the run without preempt");
+  lead = got_trace[1].start - stamp;
+
+  for (int rise = 0; rise < T_ACC; rise++) begin
+    for (int offset = rise; offset <= T_ACC; offset++) begin
+      $display("  preempt in read cycle %0d, abort in read cycle %0d", rise, offset);
+      sweep_round_begin();
+      expect_command(ops);
+      reads_before = arb_reads;
+      launch(ops, lead + rise, stamp);
+      abort_at(stamp + lead + offset);
+      wait_end(stamp);
+      wait_cycles(3);
+      check_aborted(0);
+      check_that(arb_reads > reads_before, "functional read not served");
+    end
+  end
+  $display("  worst wait %0d cycles, limit %0d", arb_worst, READ_LATENCY);
+endtask
+
+// A functional read served on a suspended erase, an abort around the cycle
+// in which the port lets go, and a new preempt one or two cycles later. The
+// abort lowers the parked erase, and the new read waits for that recovery.
+task automatic test_abort_release_latency();
+  queue_op_t ops[$];
+  longint    stamp;
+  longint    lead;
+  int        reads_before;
+  set_widths(6, 4, 5, 1);
+  set_max(8, 8, 4);
+  arb_keep_max = 1;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  ops.push_back(make_op(QOP_ERASE, SECTOR_WORDS, ONES, 0));
+  ops.push_back(end_op());
+
+  // Release of the functional read in a run without abort
+  sweep_round_begin();
+  expect_command(ops);
+  arb_pulse_req++;
+  launch(ops, NO_PREEMPT, stamp);
+  wait_end(stamp);
+  finish_checks();
+  check_that(release_stamp > stamp, "no functional read during the erase pulse");
+  lead = release_stamp - stamp;
+
+  for (int offset = -1; offset <= 1; offset++) begin
+    for (int gap = 1; gap <= 2; gap++) begin
+      $display("  abort at release offset %0d, new preempt at release + %0d", offset, gap);
+      sweep_round_begin();
+      expect_command(ops);
+      arb_pulse_req++;
+      reads_before = arb_reads;
+      launch(ops, NO_PREEMPT, stamp);
+      arb_directed = stamp + lead + gap;
+      abort_at(stamp + lead + offset);
+      wait_end(stamp);
+      wait_cycles(2 * T_ACC + 4);
+      check_aborted(0);
+      check_that(arb_reads == reads_before + 2, "functional reads not served");
+    end
+  end
+  $display("  worst wait %0d cycles, limit %0d", arb_worst, READ_LATENCY);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -1329,6 +1415,8 @@ task automatic run_test(string name);
     "sweep_abort_resume":        test_sweep_abort_resume();
     "sweep_abort_end":           test_sweep_abort_end();
     "abort_preempt_latency":     test_abort_preempt_latency();
+    "abort_read_preempt_latency": test_abort_read_preempt_latency();
+    "abort_release_latency":     test_abort_release_latency();
     default:                     fail($sformatf("unknown test %s", name));
   endcase
 endtask
