@@ -4,3 +4,4 @@ rtl/zmb_flash_sequencer.sv
 +incdir+dv/unit/flash_sequencer
 dv/unit/flash_sequencer/tb_flash_sequencer.sv
 dv/unit/flash_sequencer/tb_flash_sequencer_t_acc_4.sv
+dv/unit/flash_sequencer/tb_flash_sequencer_t_hv_3.sv

@@ -5,7 +5,8 @@
 module tb_flash_sequencer
   import zmb_pkg::*;
 #(
-    parameter int T_ACC = 2
+    parameter int T_ACC = 2,
+    parameter int T_HV  = 2
 );
 
   // ---------------------------------------------------------------------------
@@ -14,7 +15,6 @@ module tb_flash_sequencer
   localparam int SECTOR_BITS = 2;
   localparam int ROW_BITS = 3;
   localparam int COL_BITS = 2;
-  localparam int T_HV = 2;
   localparam int WATCHDOG_LIMIT = 40;
   localparam int OFFSET_BITS = ROW_BITS + COL_BITS;
   localparam int WORD_BITS = SECTOR_BITS + OFFSET_BITS;
@@ -57,6 +57,8 @@ module tb_flash_sequencer
   // ---------------------------------------------------------------------------
   logic         clk = 1'b0;
   logic         rst_n;
+  // Reset of the sequencer alone, as a link reset of its wrapper
+  logic         link_rst_n = 1'b1;
   logic         op_valid;
   queue_op_t    op;
   logic         op_ready;
@@ -94,7 +96,7 @@ module tb_flash_sequencer
       .WATCHDOG_LIMIT(WATCHDOG_LIMIT)
   ) u_dut (
       .i_clk           (clk),
-      .i_rst_n         (rst_n),
+      .i_rst_n         (rst_n && link_rst_n),
       .i_op_valid      (op_valid),
       .i_op            (op),
       .o_op_ready      (op_ready),

@@ -1336,7 +1336,7 @@ task automatic test_abort_read_preempt_latency();
       launch(ops, lead + rise, stamp);
       abort_at(stamp + lead + offset);
       wait_end(stamp);
-      wait_cycles(3);
+      wait_cycles(2 * T_ACC + 4);
       check_aborted(0);
       check_that(arb_reads > reads_before, "functional read not served");
     end
@@ -1388,6 +1388,51 @@ task automatic test_abort_release_latency();
   $display("  worst wait %0d cycles, limit %0d", arb_worst, READ_LATENCY);
 endtask
 
+// An abort in the cycle after a preempt has lowered a program pulse, then a
+// reset of the sequencer alone, as a link reset of its wrapper, for two
+// cycles. Run at T_HV 3, where the specification keeps the wait within
+// max(T_ACC, T_HV + 1) with a link reset.
+task automatic test_abort_pulse_link_reset();
+  queue_op_t ops[$];
+  longint    stamp;
+  longint    seen;
+  int        reads_before;
+  set_widths(8, 4, 5, 1);
+  set_max(8, 8, 4);
+  arb_keep_max = 1;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  ops.push_back(make_op(QOP_PROGRAM, 40, sparse_word(), 0));
+  ops.push_back(end_op());
+
+  for (int abort_offset = 1; abort_offset <= 2; abort_offset++) begin
+    for (int reset_offset = abort_offset; reset_offset <= abort_offset + 2; reset_offset++) begin
+      $display("  abort at preempt + %0d, link reset from preempt + %0d", abort_offset,
+               reset_offset);
+      sweep_round_begin();
+      reads_before = arb_reads;
+      seen = preempt_stamp;
+      arb_pulse_req++;
+      launch(ops, NO_PREEMPT, stamp);
+      while (preempt_stamp == seen) @(negedge clk);
+
+      // Driven for the cycle of each negedge, from the one after the preempt
+      for (int k = 1; k <= reset_offset + 2; k++) begin
+        abort      <= (k == abort_offset);
+        link_rst_n <= !(k >= reset_offset && k < reset_offset + 2);
+        @(negedge clk);
+      end
+      abort      <= 1'b0;
+      link_rst_n <= 1'b1;
+
+      wait_cycles(4 * T_HV + 2 * T_ACC + 8);
+      check_that(arb_reads == reads_before + 1, "functional read not served");
+      check_that(!(seq_pins.read || seq_pins.prog || seq_pins.erase || seq_pins.erase_mass ||
+                   seq_pins.suspend), "pins active after the link reset");
+    end
+  end
+  $display("  worst wait %0d cycles, limit %0d", arb_worst, READ_LATENCY);
+endtask
+
 // -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
@@ -1417,6 +1462,7 @@ task automatic run_test(string name);
     "abort_preempt_latency":     test_abort_preempt_latency();
     "abort_read_preempt_latency": test_abort_read_preempt_latency();
     "abort_release_latency":     test_abort_release_latency();
+    "abort_pulse_link_reset":    test_abort_pulse_link_reset();
     default:                     fail($sformatf("unknown test %s", name));
   endcase
 endtask
