@@ -667,7 +667,16 @@ port holds a suspended erase from the edge after its preempt finds it
 suspended, so the reset adds no second recovery. A wrapper in reset yields
 only when busy is low or after its reset ends. At T_HV = 2 this can add one
 cycle to a suspend, L_idle + 4 in all, and at T_HV = 3 the longer recovery
-covers it.
+covers it. This relies on a link reset lasting exactly two cycles (section
+11.4). A longer reset of the wrapper that ends in the cycle in which busy
+falls would add one more cycle.
+
+An abort does not lengthen the wait. A test read in flight that ends for an
+abort, and a pulse that an abort lowers, yield to a registered preempt at
+the same edge as they would without the abort. A suspended erase that an
+abort lowers after the port has released the macro costs a read that
+follows only the T_HV cycles of its recovery, as a lowered pulse does, and
+the test yields before its suspend has dropped.
 
 The port takes the address, read, margin and write data pins of the macro
 at the edge where it starts its read, which needs busy low, and returns them
@@ -736,6 +745,8 @@ defined in the table below.
      - The pulse ends normally, the read is issued once busy is low
    * - Abort while the functional port holds a suspended erase
      - Takes effect when the port releases the macro
+   * - Abort while a functional read waits for the macro
+     - The read waits no longer than without the abort (section 8.3)
    * - Continue or abort while the WIR is unlocked
      - Ignored
    * - Spare map write for the macro under test
