@@ -7,12 +7,16 @@
 -- are chosen freely. The macro pins of the cycle follow from the flops, and
 -- every flop takes its next value at the edge. T_ACC and T_HV are chosen in
 -- the start state. Addresses are abstracted to two test addresses, which a
--- new test access always swaps, and the functional port's address.
+-- new test access always swaps, and the functional port's address. Verify
+-- reads pass or fail freely. An erase verifies a sweep of SWEEP_WORDS words,
+-- each read issued before the word ahead of it is judged.
 
 const
   N_OPS     : 3;
   PROG_W    : 2;
   ERASE_W   : 3;
+  PULSE_MAX   : 2;
+  SWEEP_WORDS : 2;
   TARGET    : 4;   -- added read latency of the requirements, L_idle + 4
   PORT_ADDR : 2;
 
@@ -25,6 +29,7 @@ type
   acc_t    : 0..4;
   timer_t  : 0..ERASE_W;
   time_t   : 0..ERASE_W+1;
+  word_t   : 0..SWEEP_WORDS-1;
   wait_t   : 0..7;
 
 var
@@ -38,6 +43,13 @@ var
   kind           : kind_t;
   access         : acc_t;
   timer          : timer_t;
+  pulses         : 0..PULSE_MAX;
+  word           : word_t;
+  verified       : boolean;
+  check_r        : boolean;
+  held_check_r   : boolean;
+  discard_r      : boolean;
+  check_word     : word_t;
   element        : boolean;
   abort_r        : boolean;
   seq_preempt_r  : boolean;
@@ -97,6 +109,13 @@ begin
   undefine kind;
   undefine access;
   undefine timer;
+  undefine pulses;
+  undefine word;
+  undefine verified;
+  check_r := false;
+  held_check_r := false;
+  discard_r := false;
+  undefine check_word;
   element := true;
   abort_r := false;
   seq_preempt_r := false;
@@ -145,7 +164,7 @@ endruleset;
 -- One clock cycle
 -- -----------------------------------------------------------------------------
 ruleset request : boolean; abort_in : boolean; reset_in : reset_t; op_valid : boolean;
-        next_kind : kind_t do
+        next_kind : kind_t; verify_ok : boolean do
 rule "cycle"
   -- no address phase during a wait state or in top reset
   (!request | (!data_wait & reset_in != R_TOP))
@@ -198,6 +217,14 @@ var
   width          : timer_t;
   load_kind      : kind_t;
   fresh_addr     : addr_t;
+  op_done        : boolean;
+  discard        : boolean;
+  n_check        : boolean;
+  n_discard      : boolean;
+  n_pulses       : 0..PULSE_MAX;
+  n_word         : word_t;
+  n_verified     : boolean;
+  n_check_word   : word_t;
 
   n_state        : state_t;
   n_action       : action_t;
@@ -297,10 +324,22 @@ begin
   aborting    := abort_r | (abort_in & element);
   pulse_on    := seq_prog | (seq_erase & !seq_suspend);
   access_last := (state = S_READ) ? access = t_acc - 1 : false;
+  discard     := discard_r | (check_r ? !verified : false);
+
+  -- op ends with the checked word
+  op_done := false;
+  if state = S_CHECK then
+    if kind = K_PROG then
+      op_done := verified | pulses >= PULSE_MAX;
+    elsif kind = K_ERASE then
+      op_done := verified ? word = SWEEP_WORDS - 1 : pulses >= PULSE_MAX;
+    endif;
+  endif;
+
   switch state
   case S_IDLE:  op_ready := element -> !aborting;
   case S_READ:  op_ready := access_last & kind = K_READ & !aborting & element;
-  case S_CHECK: op_ready := !aborting & element;
+  case S_CHECK: op_ready := op_done & !aborting & element;
   else          op_ready := false;
   endswitch;
   take_op := op_ready & op_valid;
@@ -311,6 +350,11 @@ begin
   n_kind   := isundefined(kind) ? K_READ : kind;
   n_access := isundefined(access) ? 0 : access;
   n_timer  := isundefined(timer) ? 0 : timer;
+  n_pulses := isundefined(pulses) ? 0 : pulses;
+  n_word   := isundefined(word) ? 0 : word;
+  n_verified   := isundefined(verified) ? false : verified;
+  n_check_word := isundefined(check_word) ? 0 : check_word;
+  n_check := false; n_discard := false;
   n_state := state; n_element := element; n_abort_r := aborting; n_yield := yield_r;
   n_read := seq_read; n_prog := seq_prog; n_erase := seq_erase; n_suspend := seq_suspend;
   n_addr := seq_addr; n_started := started; n_completed := completed; n_finished := finished;
@@ -348,7 +392,7 @@ begin
       case ACT_READ:
         n_read := true; n_addr := fresh_addr; n_access := 0; n_state := S_READ;
       case ACT_PULSE:
-        n_state := S_PULSE; n_addr := fresh_addr;
+        n_state := S_PULSE; n_addr := fresh_addr; n_pulses := n_pulses + 1;
         if kind = K_ERASE then n_erase := true; else n_prog := true; endif;
       case ACT_RESUME:
         -- also starts an erase whose first cycle was held off
@@ -358,23 +402,30 @@ begin
     endif;
 
   case S_READ:
+    n_discard := discard;
     if !seq_read then
-      -- access held off by the preempt
+      -- access held off by the preempt, a failing sweep word goes back to its check
       if aborting then
         n_state := S_ABORT;
+      elsif held_check_r & !verified then
+        n_word := check_word; n_yield := seq_preempt_r; n_state := S_CHECK;
       else
         n_action := ACT_READ; enter_wait := true;
       endif;
     elsif !access_last then
       n_access := access + 1;
     else
-      n_read := false;
+      n_read := false; n_discard := false;
       if aborting then
         n_state := S_ABORT;
+      elsif discard then
+        -- a read issued behind a failing word ends unused
+        n_word := check_word; n_yield := seq_preempt_r; n_state := S_CHECK;
       else
         if !wrapper_reset then
           assert !own & pin_read & pin_addr = seq_addr & acc_now = t_acc "test read data not from a whole access";
         endif;
+        n_verified := verify_ok; n_check_word := n_word;
         if kind = K_READ then
           n_completed := completed + 1;
           if take_op then
@@ -382,6 +433,10 @@ begin
           else
             n_yield := true; n_state := S_IDLE;
           endif;
+        elsif kind = K_ERASE & n_word < SWEEP_WORDS - 1 & !busy & !seq_preempt_r then
+          -- the next sweep read goes out before this word is judged
+          n_check := true; n_word := n_word + 1;
+          n_read := true; n_addr := fresh_addr; n_access := 0;
         else
           n_yield := seq_preempt_r; n_state := S_CHECK;
         endif;
@@ -391,15 +446,17 @@ begin
   case S_CHECK:
     if aborting then
       n_state := S_ABORT;
-    else
-      width := (kind = K_ERASE) ? ERASE_W : PROG_W;
-      assert pulse_time = width "time under pulse differs from the width";
+    elsif op_done then
       n_completed := completed + 1;
       if take_op then
         load_op := true;
       else
         n_yield := true; n_state := S_IDLE;
       endif;
+    elsif verified then
+      n_word := n_word + 1; next_read := true;
+    else
+      n_action := ACT_PULSE; enter_wait := true;
     endif;
 
   case S_PULSE:
@@ -408,6 +465,8 @@ begin
       n_prog := false; n_erase := false; n_state := S_ABORT;
     elsif timer = 0 & pulse_on then
       -- a preempt in the last cycle lets the pulse end normally
+      width := (kind = K_ERASE) ? ERASE_W : PROG_W;
+      assert applied & pulse_time = width - 1 "time under pulse differs from the width";
       n_prog := false; n_erase := false;
       n_action := ACT_READ; enter_wait := true;
     elsif seq_preempt_r then
@@ -448,6 +507,7 @@ begin
     load_kind := (started = N_OPS) ? K_END : next_kind;
     n_kind := load_kind;
     n_started := started + 1;
+    n_pulses := 0; n_word := 0;
     switch load_kind
     case K_READ:
       if state = S_IDLE then
@@ -538,8 +598,9 @@ begin
   macro_acc := acc_now;
   prev_read := pin_read; prev_addr := pin_addr; prev_erase := pin_erase;
   prev_prog := pin_prog; prev_suspend := pin_suspend; prev_busy := busy;
-  -- the macro drops the time of an op that is aborted or completed
-  if n_completed != completed | (state != S_ABORT & n_state = S_ABORT) | wrapper_reset then
+  -- the time of a pulse restarts after its normal end, an abort or a reset
+  if (state = S_PULSE & n_state = S_WAIT & n_action = ACT_READ)
+     | (state != S_ABORT & n_state = S_ABORT) | wrapper_reset then
     pulse_time := 0;
   endif;
 
@@ -548,6 +609,7 @@ begin
   -- ===========================================================================
   if wrapper_reset then
     state := S_IDLE; element := false; abort_r := false; seq_preempt_r := false;
+    check_r := false; held_check_r := false; discard_r := false;
     seq_read := false; seq_prog := false; seq_erase := false;
     if !busy then
       seq_suspend := false; seq_addr := 0; yield_r := true;
@@ -556,6 +618,9 @@ begin
   else
     state := n_state; action := n_action; kind := n_kind; access := n_access;
     timer := n_timer; element := n_element; abort_r := n_abort_r;
+    pulses := n_pulses; word := n_word; verified := n_verified; check_word := n_check_word;
+    check_r := n_check & !read_held; held_check_r := n_check & read_held;
+    discard_r := n_discard;
     seq_preempt_r := preempt;
     seq_read := n_read & !read_held; seq_prog := n_prog; seq_erase := n_erase;
     seq_suspend := n_suspend; seq_addr := n_addr;
@@ -599,6 +664,11 @@ begin
   if state != S_WAIT & state != S_PULSE then undefine action; endif;
   if state != S_PULSE & !(state = S_WAIT & action != ACT_READ) then undefine timer; endif;
   if state = S_IDLE | state = S_ABORT then undefine kind; endif;
+  if state = S_IDLE | state = S_ABORT | state = S_END | kind = K_READ then
+    undefine pulses; undefine word;
+  endif;
+  if state != S_CHECK & !check_r & !held_check_r then undefine verified; endif;
+  if !check_r & !held_check_r & !discard_r & state != S_CHECK then undefine check_word; endif;
   if !active then undefine port_acc; endif;
   if !pending then undefine waited; link_in_wait := false; endif;
   if !prev_erase then undefine erase_addr; endif;
