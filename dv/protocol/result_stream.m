@@ -5,12 +5,12 @@
 -- One rule is one clock cycle. The decoder fills a two-entry op queue, the
 -- sequencer takes one op at a time and may be stalled (functional reads,
 -- busy), each op gives one result record that passes or fails, and the two
--- diagnosis stages log fails and halt. The only stalls are the ones the plan
--- states: a full queue stalls the decoder, a stall input or halt mode stalls
+-- diagnosis stages log fails and halt. The only stalls are those of the
+-- design: a full queue stalls the decoder, a stall input or halt mode stalls
 -- the sequencer, and diagnosis never stalls. The fail log is cut down to
 -- LOG_DEPTH records in LOG_DEPTH + 1 slots with a saturating overflow
--- counter, and the register port pops and clears it freely. The reference
--- log beside it follows the meeting rules of the specification.
+-- counter, and the register port pops and clears it freely. A reference
+-- queue beside it takes a clear first, then a pop, then the push.
 
 const
   N_OPS        : 4;
