@@ -12,13 +12,13 @@
 -- each read issued before the word ahead of it is judged.
 
 const
-  N_OPS     : 3;
-  PROG_W    : 2;
-  ERASE_W   : 3;
+  N_OPS       : 3;
+  PROG_W      : 2;
+  ERASE_W     : 3;
   PULSE_MAX   : 2;
   SWEEP_WORDS : 2;
-  TARGET    : 4;   -- added read latency of the requirements, L_idle + 4
-  PORT_ADDR : 2;
+  TARGET      : 4;   -- added read latency target, L_idle + 4
+  PORT_ADDR   : 2;
 
 type
   kind_t   : enum { K_READ, K_PROG, K_ERASE, K_END };
