@@ -553,6 +553,10 @@ begin
     endif;
   endif;
 
+  -- an abort takes a suspended erase only once the port has let go
+  assert !(seq_erase & seq_suspend & preempt & !n_erase & !wrapper_reset)
+    "suspended erase lowered under a live preempt";
+
   -- live preempt: a new access is held off in the last gate of read
   read_held := preempt & n_read & (state != S_READ | access_last);
 
