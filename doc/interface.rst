@@ -457,6 +457,8 @@ Index       Name           Access Content
 0x20-0x2F   HIST0-15       R      [23:0] histogram bin
 =========== ============== ====== ===========================================
 
+Every register of this table reads 0 after reset.
+
 The CONTROL bits are one-cycle actions and are never refused. Continue and
 abort are ignored unless the WIR is locked. Log pop, log clear and continue
 act in the cycle of the write, so a read that follows at once sees their
@@ -915,7 +917,7 @@ SELECT and sets its refused flag, and the controller sends the data update
 only to the selected wrappers that are unlocked. So a locked wrapper keeps
 every register, and the data never reaches the register that it selected
 before it was locked (CONTROL, for example). The same holds for
-WRAPPER_WRITE (section 11.4).
+WRAPPER_WRITE of any register other than CONTROL (section 11.4).
 
 A wrapper that ends an element with error sets the sticky fail flag. A
 refused element ends with finish and error like any other end, so the wait
@@ -942,14 +944,17 @@ Cmd Name            Action                                                 Refus
 1   LOAD_RAM        Writes wdata to RAM word addr[5:0]                     The controller is running or halted
 2   WRITE_SPARE     Writes the spare map of the wrapper, addr[0] selects   The wrapper is locked, halted included,
                     sectors 31:0 (0) or 63:32 (1)                          or is not present
-3   READ_SPARE      Returns a spare map word                               Never
+3   READ_SPARE      Returns a spare map word, addr[0] selects as for       Never
+                    WRITE_SPARE
 4   START           Starts the ROM (addr[0] = 0) or RAM (1) program at     The controller is running
                     word 0, clears done, fail and incomplete
 5   RESUME          Leaves the halted state and resumes the wait           The controller is not halted
 6   WRAPPER_READ    Reads wrapper register addr[5:0]; a locked wrapper is  The controller is running, or the
                     read through the control WDR                           wrapper is not present
-7   WRAPPER_WRITE   Writes wrapper register addr[5:0]; a locked wrapper    As WRAPPER_READ
-                    refuses it and sets its refused flag
+7   WRAPPER_WRITE   Writes wrapper register addr[5:0]. CONTROL is sent     As WRAPPER_READ
+                    as WRAPPER_CONTROL, so it also acts on a locked
+                    wrapper. A locked wrapper refuses any other register
+                    and sets its refused flag
 8   WRAPPER_CONTROL Sends wdata[5:0] as CONTROL actions (read address 0)   As WRAPPER_READ
 9   LINK_RESET      Holds the wrapper's link reset low for 2 cycles, and   Never
                     does nothing for a wrapper that is not present

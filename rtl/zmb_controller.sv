@@ -251,10 +251,18 @@ module zmb_controller
             sys_job_kind[1] = LINK_CONTROL_READ;
           end
         end
+        // CONTROL is never refused, so its write takes the control WDR, which
+        // a locked wrapper accepts too
         CMD_WRAPPER_WRITE: begin
-          sys_job_start   = 1'b1;
-          sys_job_kind[1] = LINK_DATA_WRITE;
-          sys_job_data[1] = {4'd0, i_sys_wdata};
+          sys_job_start = 1'b1;
+          if (sys_reg_addr == REG_CONTROL) begin
+            sys_job_two_steps = 1'b0;
+            sys_job_kind[0]   = LINK_CONTROL_WRITE;
+            sys_job_data[0]   = {30'd0, i_sys_wdata[5:0]};
+          end else begin
+            sys_job_kind[1] = LINK_DATA_WRITE;
+            sys_job_data[1] = {4'd0, i_sys_wdata};
+          end
         end
         CMD_WRAPPER_CONTROL: begin
           sys_job_start     = 1'b1;
