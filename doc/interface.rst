@@ -297,7 +297,8 @@ that word. Otherwise the op ends with an ERASE fail for that word, and no
 over-erase sweep is made. Sweep reads go out back to back, and a word is
 judged one cycle after its data arrives. So when a word fails, the read of
 the next word has already started. That read is completed and its data is
-discarded.
+discarded. A preempt that holds that read off before it starts leaves it out,
+because its data would be discarded anyway.
 
 After a clean erase-verify sweep, the same words are swept with the
 over-erase reference. A word that is not all ones is logged as
@@ -661,7 +662,9 @@ for its remaining width, or the suspend is lowered, so the time under pulse
 always equals the programmed width. A preempt that meets the last cycle of a
 pulse lets the pulse end normally. No test op is dropped or repeated, so for
 the same macro responses the test ops and all results are the same with and
-without functional traffic.
+without functional traffic. The one exception is the sweep read behind a
+failing sweep word (section 4), which a preempt may leave out and
+whose data is discarded in any case.
 
 A functional read to a macro under test completes within L_idle + 4 cycles.
 The preempt acts in the address phase, and the test channel gives way in one

@@ -79,35 +79,70 @@ No fail lost or duplicated            Diagnosis assertion, scoreboard count of l
 3 Protocol models
 =================
 
-The preemption protocol and the result stream were model-checked with Rumur
-before their RTL was fixed. ``make model`` builds and runs both. It is not
-part of CI.
+The preemption protocol and the result stream are model-checked with Rumur.
+``make model`` generates each verifier, compiles it and runs it on one thread
+with a limit of five minutes. It fails on a translation or compile error, a
+time-out, an error found or a result it cannot parse. It is not part of CI.
 
-``dv/protocol/preempt.m`` models one macro, one sequencer and the functional
-port cycle by cycle, with a free choice each cycle of an AHB address phase,
-an abort, a reset and the kind of the next test op. It checks that no read,
-pulse or suspend change starts while busy, that the address never changes
-while busy or during an access, that the functional port drives only a
-yielded macro, that the time under every pulse equals its width, that no op
-completes twice or is lost, that the added functional read latency stays at
-or below 3 cycles, and that the command and every waiting read can always
-end. It leaves out the watchdog, abort during recovery of an aborted pulse
-after reset, several macros, and widths above 3 cycles.
+``dv/protocol/preempt.m`` models one macro, its sequencer and the functional
+port cycle by cycle. In each cycle it chooses freely an AHB address phase, an
+abort, a top or link reset, a queue entry, the kind of the next op and the
+verify result of a read. The start states take T_ACC from 2 to 4 and T_HV 2
+and 3. Program pulses last 2 cycles and erase pulses 3, with verify retries
+up to two pulses. Erase sweeps cover two words, and each sweep read is issued
+before the word ahead of it is judged. The port owns the pins as the design
+does, copies a suspended erase, and releases the macro after the first cycle
+without a preempt. Top resets last two or more cycles and link resets
+exactly two.
 
-``dv/protocol/result_stream.m`` models the op queue, the sequencer with free
-stalls and free pass or fail of each op, and the two diagnosis stages, in
-halt and continue mode. It checks that the queue never runs empty while ops
-remain, that in halt mode no op starts after a failing op until continue,
-that every fail is logged exactly once before the end record, and that every
-command can end. It leaves out abort, the overflow counter and the
-histogram.
+The preempt model checks the following:
 
-Writing the models settled two points of the specification. A reset may cut
-a functional read short, so lowering read ends an access without data and is
-not a protocol error. The functional port takes the address pins only at the
-edge where it starts its read, with busy low, instead of when the test
-yields, because a yield at the end of a pulse would otherwise move the
-address during high-voltage recovery.
+- the macro protocol of the interface specification, section 2;
+- every read returns the data of one whole access on its own address;
+- the port drives only a yielded macro or an erase it is lowering;
+- no erase falls under a functional read, and no suspended erase is lowered
+  under a live preempt outside reset;
+- the time under every pulse equals its width;
+- a command that ends normally has completed every op;
+- the added latency of a functional read stays within max(T_ACC, T_HV + 1),
+  or L_idle + 4 when a link reset meets the wait;
+- the command and every waiting read can always end.
+
+It leaves out several macros and the macro switch, mass erase, the over-erase
+sweep and soft program, halt mode, the busy watchdog and ERROR responses. It
+takes at most one abort and one reset per run, and no link reset longer than
+two cycles. Unknown power-up state is left to the gate-level reset run.
+Addresses are reduced to two test addresses and the port's address, and
+every new test access moves to the other test address.
+
+``dv/protocol/result_stream.m`` models the op queue with two entries, the
+sequencer with free stalls and free pass or fail of four ops, the two
+diagnosis stages in halt and continue mode, and the fail log cut down to two
+records in three slots with a one-bit overflow counter and the saturated
+flag. The register port pops and clears the log in any cycle, also after the
+end record. A reference queue that follows the meeting rules of the interface
+specification, section 10, is compared with the log every cycle. The model
+checks that the queue never runs empty while ops remain, that in halt mode no
+op starts after a failing op until continue, that pops return the fails in
+order, that every fail is read, cleared, held or counted exactly once, and
+that every command ends and the log can always be read empty. It leaves out
+abort, reset, the histogram and ERR.
+
+The runs of ``make model`` on one thread are listed below.
+
+============== ========= ============ ============
+Model          States    Rules fired  Run time
+============== ========= ============ ============
+preempt        50,385    2,118,528    about 30 s
+result_stream  2,133     66,848       under 1 s
+============== ========= ============ ============
+
+Writing and running the models settled the points below, which the interface
+specification states. A reset may cut a functional read short, so lowering
+read ends an access without data. The port takes the address pins only at
+the edge where it starts its read, with busy low. An abort does not lengthen
+a waiting functional read (sections 8.3 and 10). The link reset bound at
+T_HV 3 holds because link resets last exactly two cycles.
 
 4 Targets
 =========
