@@ -670,7 +670,7 @@ module zmb_flash_sequencer
 
       // -----------------------------------------------------------------------
       S_ABORT: begin
-        if (preempt_r && !suspend_r) begin
+        if (preempt_r) begin
           yield_nxt = 1'b1;
         end
         if (!busy) begin
@@ -805,6 +805,14 @@ module zmb_flash_sequencer
       element_nxt = 1'b1;
       abort_nxt   = 1'b0;
     end
+
+    // Every way into S_ABORT leaves read, program and erase low, so the abort
+    // yields to a registered preempt at the same edge as the state it leaves
+    // would have. Waiting a cycle in S_ABORT would lengthen the functional
+    // read behind a test read or a lowered pulse.
+    if (state_nxt == S_ABORT && state_r != S_ABORT && preempt_r) begin
+      yield_nxt = 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -876,21 +884,23 @@ module zmb_flash_sequencer
     end
   end
 
-  // In reset the strobes drop at once. Suspend, address, data, margin and the
-  // pin mux select hold until busy is low, so the pulse being ended sees no
-  // change inside its recovery time.
+  // In reset the strobes drop at once. Suspend, address, data and margin hold
+  // until busy is low, so the pulse being ended sees no change inside its
+  // recovery time. The grant is given at once, because the port takes the
+  // pins only at a read start, which waits for busy low. Holding it back
+  // would cost a waiting read a cycle when a link reset outlasts busy.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_r  <= 1'b0;
       prog_r  <= 1'b0;
       erase_r <= 1'b0;
       mass_r  <= 1'b0;
+      yield_r <= 1'b1;
       if (!busy) begin
         suspend_r <= 1'b0;
         addr_r    <= '0;
         wdata_r   <= '0;
         margin_r  <= MARGIN_NORMAL;
-        yield_r   <= 1'b1;
       end
     end else begin
       read_r    <= read_nxt && !read_held;
