@@ -2,9 +2,9 @@
 # dedicated_read_latency_abort_tacc4.sby: dedicated read bound with aborts at T_ACC 4
 # =============================================================================
 
-# Aborts and link resets are free. The abort ends a test read in flight
-# through S_ABORT, which yields one cycle after the read ends, so a read that
-# waited for it ends at L_idle + 5. This job is on the known-issues list.
+# Aborts and link resets are free. An abort that ends a test read in flight
+# enters S_ABORT and yields at the edge where the read ends, so a read that
+# waited for it still ends by L_idle + 4.
 
 [options]
 mode prove

@@ -2,10 +2,9 @@
 # dedicated_read_latency_link_thv3.sby: dedicated read bound with link resets at T_HV 3
 # =============================================================================
 
-# Link resets are free and aborts are left out. A link reset that meets a
-# preempted program pulse keeps the channel until the edge after busy falls,
-# so at T_HV 3 the read ends at L_idle + 5. This job is on the known-issues
-# list.
+# Link resets of any length are free and aborts are left out. A wrapper in
+# reset yields at its first edge, so a link reset that meets a preempted
+# program pulse does not hold the read past busy low.
 
 [options]
 mode prove

@@ -226,8 +226,7 @@ module zmb_shared_formal
     end
   end
 
-  // An abort that meets a read lowers a suspended erase under it, which adds
-  // a recovery, so such reads are left out unless ABORTS is set.
+  // Reads that meet an abort are left out unless ABORTS is set
   if (!ABORTS) begin : gen_no_abort
     assume property (@(posedge i_clk)
       !u_top.u_wrapper.u_sequencer.aborting || !(read_accept || data_r));

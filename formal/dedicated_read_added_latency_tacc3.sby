@@ -1,0 +1,37 @@
+# =============================================================================
+# dedicated_read_added_latency_tacc3.sby: dedicated read within L_idle + 3 at T_ACC 3, T_HV 2
+# =============================================================================
+
+# Aborts and link resets are free, as in dedicated_read_latency. The bound is
+# the added latency max(T_ACC, T_HV + 1) of the specification, one cycle
+# tighter than L_idle + 4 at these times.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --no-implicit-memories -f files.f --top zmb_dedicated_formal -G T_ACC=3 -G T_HV=2 -G LATENCY_EXTRA=3
+prep -top zmb_dedicated_formal
+
+[files]
+zmb_pkg.sv
+zmb_pulse_timer.sv
+zmb_flash_sequencer.sv
+zmb_func_arbiter.sv
+zmb_wrapper_serial.sv
+zmb_dedicated_top.sv
+zmb_dedicated_standins.sv
+zmb_dedicated_formal.sv
+
+[file files.f]
+zmb_pkg.sv
+zmb_pulse_timer.sv
+zmb_flash_sequencer.sv
+zmb_func_arbiter.sv
+zmb_wrapper_serial.sv
+zmb_dedicated_top.sv
+zmb_dedicated_standins.sv
+zmb_dedicated_formal.sv

@@ -1,0 +1,37 @@
+# =============================================================================
+# dedicated_read_latency_abort_thv3.sby: dedicated read bound with aborts at T_HV 3
+# =============================================================================
+
+# Aborts and link resets are free, as in dedicated_read_latency. An abort
+# that lowers an erase parked for the port meets a new read in the T_HV
+# recovery.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --no-implicit-memories -f files.f --top zmb_dedicated_formal -G T_ACC=2 -G T_HV=3
+prep -top zmb_dedicated_formal
+
+[files]
+zmb_pkg.sv
+zmb_pulse_timer.sv
+zmb_flash_sequencer.sv
+zmb_func_arbiter.sv
+zmb_wrapper_serial.sv
+zmb_dedicated_top.sv
+zmb_dedicated_standins.sv
+zmb_dedicated_formal.sv
+
+[file files.f]
+zmb_pkg.sv
+zmb_pulse_timer.sv
+zmb_flash_sequencer.sv
+zmb_func_arbiter.sv
+zmb_wrapper_serial.sv
+zmb_dedicated_top.sv
+zmb_dedicated_standins.sv
+zmb_dedicated_formal.sv

@@ -1,0 +1,36 @@
+# =============================================================================
+# dedicated_read_latency_tacc4_thv3.sby: dedicated read bound at T_ACC 4, T_HV 3
+# =============================================================================
+
+# Aborts and link resets are free, as in dedicated_read_latency, at the
+# longest access and recovery times the specification allows.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --no-implicit-memories -f files.f --top zmb_dedicated_formal -G T_ACC=4 -G T_HV=3
+prep -top zmb_dedicated_formal
+
+[files]
+zmb_pkg.sv
+zmb_pulse_timer.sv
+zmb_flash_sequencer.sv
+zmb_func_arbiter.sv
+zmb_wrapper_serial.sv
+zmb_dedicated_top.sv
+zmb_dedicated_standins.sv
+zmb_dedicated_formal.sv
+
+[file files.f]
+zmb_pkg.sv
+zmb_pulse_timer.sv
+zmb_flash_sequencer.sv
+zmb_func_arbiter.sv
+zmb_wrapper_serial.sv
+zmb_dedicated_top.sv
+zmb_dedicated_standins.sv
+zmb_dedicated_formal.sv
