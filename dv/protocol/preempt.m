@@ -75,7 +75,6 @@ var
   suspend_hold   : boolean;
   data_wait      : boolean;
   waited         : wait_t;
-  link_in_wait   : boolean;
 
   -- macro state
   prev_read      : boolean;
@@ -140,7 +139,6 @@ begin
   suspend_hold := false;
   data_wait := false;
   undefine waited;
-  link_in_wait := false;
 
   prev_read := false;
   prev_addr := 0;
@@ -313,9 +311,7 @@ begin
   -- added latency of a functional read
   if start_pending then
     assert waited <= TARGET "functional read latency above L_idle + 4";
-    if !link_in_wait then
-      assert waited <= t_acc | waited <= t_hv + 1 "functional read latency above max(T_ACC, T_HV + 1)";
-    endif;
+    assert waited <= t_acc | waited <= t_hv + 1 "functional read latency above max(T_ACC, T_HV + 1)";
   endif;
 
   -- ===========================================================================
@@ -614,9 +610,9 @@ begin
   if wrapper_reset then
     state := S_IDLE; element := false; abort_r := false; seq_preempt_r := false;
     check_r := false; held_check_r := false; discard_r := false;
-    seq_read := false; seq_prog := false; seq_erase := false;
+    seq_read := false; seq_prog := false; seq_erase := false; yield_r := true;
     if !busy then
-      seq_suspend := false; seq_addr := 0; yield_r := true;
+      seq_suspend := false; seq_addr := 0;
     endif;
     finished := true;
   else
@@ -637,11 +633,9 @@ begin
     data_wait := false;
   else
     if read_hit then
-      link_in_wait := reset_in = R_LINK;
       waited := 1;
     elsif pending & !start_pending then
       if waited < 7 then waited := waited + 1; endif;
-      if reset_in = R_LINK then link_in_wait := true; endif;
     endif;
     pending := (read_hit & !start_hit) | (pending & !start_pending);
     if active then port_acc := port_acc + 1; else port_acc := 0; endif;
@@ -674,7 +668,7 @@ begin
   if state != S_CHECK & !check_r & !held_check_r then undefine verified; endif;
   if !check_r & !held_check_r & !discard_r & state != S_CHECK then undefine check_word; endif;
   if !active then undefine port_acc; endif;
-  if !pending then undefine waited; link_in_wait := false; endif;
+  if !pending then undefine waited; endif;
   if !prev_erase then undefine erase_addr; endif;
 endrule;
 endruleset;
