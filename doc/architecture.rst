@@ -162,8 +162,8 @@ differ from the plan's text, and each has a test in the design review table.
   and a reset may end a read access early.
 * A busy watchdog timeout ends the command at once without waiting for busy
   low. The next access to that macro waits for busy low instead.
-* Reset lowers read, program and erase at once and holds suspend, address,
-  write data and margin until busy is low.
+* Reset lowers read, program and erase and yields to the functional port at
+  once, and holds suspend, address, write data and margin until busy is low.
 * The content state is compared and stored with the range at the start of
   every element, refused ones included. A timeout makes it unknown, as an
   abort does.

@@ -672,15 +672,13 @@ of the three ways below.
   preempt, and the test yields one cycle later, which adds 2 cycles.
 
 The added latency is therefore max(T_ACC, T_HV + 1) cycles, 3 at T_ACC = 2
-and T_HV = 2, so the bound holds for T_ACC up to 4 and T_HV up to 3. A link
-reset of the wrapper of the macro (dedicated variant) keeps the bound. The
-port holds a suspended erase from the edge after its preempt finds it
-suspended, so the reset adds no second recovery. A wrapper in reset yields
-only when busy is low or after its reset ends. At T_HV = 2 this can add one
-cycle to a suspend, L_idle + 4 in all, and at T_HV = 3 the longer recovery
-covers it. This relies on a link reset lasting exactly two cycles (section
-11.4). A longer reset of the wrapper that ends in the cycle in which busy
-falls would add one more cycle.
+and T_HV = 2 and 4 at T_ACC = 4 or T_HV = 3, so the bound holds for T_ACC 2
+to 4 and T_HV 2 and 3. A link reset of the wrapper of the macro (dedicated
+variant) adds nothing to it, whatever its length. The wrapper yields at the
+first edge of its reset, where read, program and erase also go low, and the
+read is issued once busy is low. The port holds a suspended erase from the
+edge after its preempt finds it suspended, so the reset adds no second
+recovery.
 
 An abort does not lengthen the wait. A test read in flight that ends for an
 abort, and a pulse that an abort lowers, yield to a registered preempt at
@@ -703,11 +701,12 @@ resumes.
 =======
 
 ``i_rst_n`` resets all control state. While it is low, read, program, erase
-and mass erase go low at the first edge. Suspend, address, write data and
-margin are held until busy is low and are then cleared, so a pulse ends
-within the macro protocol. The macro model records an aborted erase or
-program and the engine never resumes it. After reset no operation and no
-functional read is issued until busy is low.
+and mass erase go low at the first edge, and the test channel yields to the
+functional port there. Suspend, address, write data and margin are held
+until busy is low and are then cleared, so a pulse ends within the macro
+protocol. The macro model records an aborted erase or program and the
+engine never resumes it. After reset no operation and no functional read is
+issued until busy is low.
 
 A reset must hold ``i_rst_n`` low for at least two rising edges. The held
 pins are cleared on the edge after busy is seen low, so a reset of one edge
