@@ -1433,6 +1433,48 @@ task automatic test_abort_pulse_link_reset();
   $display("  worst wait %0d cycles, limit %0d", arb_worst, READ_LATENCY);
 endtask
 
+// A reset of the sequencer alone, as a link reset of its wrapper, that starts
+// one to three cycles after a preempt has lowered a program pulse and lasts
+// two to five cycles. A reset that outlasts the recovery must not hold the
+// functional read past the bound.
+task automatic test_pulse_long_link_reset();
+  queue_op_t ops[$];
+  longint    stamp;
+  longint    seen;
+  int        reads_before;
+  set_widths(8, 4, 5, 1);
+  set_max(8, 8, 4);
+  arb_keep_max = 1;
+  for (int w = 0; w < words; w++) cfg_content[w] = random_word();
+  ops.push_back(make_op(QOP_PROGRAM, 40, sparse_word(), 0));
+  ops.push_back(end_op());
+
+  for (int length = 2; length <= 5; length++) begin
+    for (int reset_offset = 1; reset_offset <= 3; reset_offset++) begin
+      $display("  link reset of %0d cycles from preempt + %0d", length, reset_offset);
+      sweep_round_begin();
+      reads_before = arb_reads;
+      seen = preempt_stamp;
+      arb_pulse_req++;
+      launch(ops, NO_PREEMPT, stamp);
+      while (preempt_stamp == seen) @(negedge clk);
+
+      // Driven for the cycle of each negedge, from the one after the preempt
+      for (int k = 1; k < reset_offset + length; k++) begin
+        link_rst_n <= !(k >= reset_offset);
+        @(negedge clk);
+      end
+      link_rst_n <= 1'b1;
+
+      wait_cycles(4 * T_HV + 2 * T_ACC + 8);
+      check_that(arb_reads == reads_before + 1, "functional read not served");
+      check_that(!(seq_pins.read || seq_pins.prog || seq_pins.erase || seq_pins.erase_mass ||
+                   seq_pins.suspend), "pins active after the link reset");
+    end
+  end
+  $display("  worst wait %0d cycles, limit %0d", arb_worst, READ_LATENCY);
+endtask
+
 // -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
@@ -1463,6 +1505,7 @@ task automatic run_test(string name);
     "abort_read_preempt_latency": test_abort_read_preempt_latency();
     "abort_release_latency":     test_abort_release_latency();
     "abort_pulse_link_reset":    test_abort_pulse_link_reset();
+    "pulse_long_link_reset":     test_pulse_long_link_reset();
     default:                     fail($sformatf("unknown test %s", name));
   endcase
 endtask
