@@ -124,17 +124,18 @@ module tb_func_arbiter_stub
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
     if (!i_rst_n || !i_link_rst_n) begin
-      // Strobes drop at once; the rest waits for busy low as a real reset does
+      // Strobes drop and the grant is given at once; the rest waits for busy
+      // low as a real reset does
       pins_r.read       <= 1'b0;
       pins_r.prog       <= 1'b0;
       pins_r.erase      <= 1'b0;
       pins_r.erase_mass <= 1'b0;
+      yield_r           <= 1'b1;
       if (!i_flash.busy) begin
         pins_r.suspend <= 1'b0;
         pins_r.addr    <= '0;
         pins_r.wdata   <= '0;
         pins_r.margin  <= MARGIN_NORMAL;
-        yield_r        <= 1'b1;
       end
       phase_r               <= PHASE_IDLE;
       erase_op_r            <= 1'b0;
