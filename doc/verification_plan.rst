@@ -104,8 +104,9 @@ The preempt model checks the following:
   under a live preempt outside reset;
 - the time under every pulse equals its width;
 - a command that ends normally has completed every op;
-- the added latency of a functional read stays within max(T_ACC, T_HV + 1),
-  or L_idle + 4 when a link reset meets the wait;
+- every functional read waits at most max(T_ACC, T_HV + 1) cycles more than
+  an idle read, and at most L_idle + 4 in all, with one abort and one top or
+  link reset per run;
 - the command and every waiting read can always end.
 
 It leaves out several macros and the macro switch, mass erase, the over-erase
@@ -133,16 +134,19 @@ The runs of ``make model`` on one thread are listed below.
 ============== ========= ============ ============
 Model          States    Rules fired  Run time
 ============== ========= ============ ============
-preempt        50,385    2,118,528    about 30 s
-result_stream  2,133     66,848       under 1 s
+preempt        48,540    2,093,580    35 s
+result_stream  2,133     66,848       1 s
 ============== ========= ============ ============
 
 Writing and running the models settled the points below, which the interface
 specification states. A reset may cut a functional read short, so lowering
 read ends an access without data. The port takes the address pins only at
 the edge where it starts its read, with busy low. An abort does not lengthen
-a waiting functional read (sections 8.3 and 10). The link reset bound at
-T_HV 3 holds because link resets last exactly two cycles.
+a waiting functional read (sections 8.3 and 10): the abort state yields to a
+registered preempt on entry, whatever the suspend, and a wrapper in reset
+yields at its first edge. Before the sequencer was changed to do so, the model
+found three cases of L_idle + 5, which are now sequencer tests (the design
+review, section 5).
 
 4 Targets
 =========
