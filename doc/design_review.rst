@@ -267,7 +267,8 @@ extended ROM March, and the detection argument for every fault class.
 5 Faults found by proofs and netlist runs
 =========================================
 
-The read latency proofs and the gate-level runs showed the faults below.
+The read latency proofs, the protocol models and the gate-level runs showed
+the faults below.
 
 .. list-table::
    :header-rows: 1
@@ -288,3 +289,33 @@ The read latency proofs and the gate-level runs showed the faults below.
      - Low
      - Specification: a reset holds for at least two cycles
      - make pnr-gate (reset_x)
+   * - 3
+     - At T_ACC 4, an abort in a test read that a functional read waits for enters the abort state without yielding, and the read takes L_idle + 5
+     - Medium
+     - Fixed. The abort state is entered with the grant given to a registered preempt
+     - sequencer_t_acc_4_abort_read_preempt_latency, sequencer_abort_read_preempt_latency, make model (preempt)
+   * - 4
+     - An abort around the port's release of a suspended erase lowers the erase, and the abort state yields only once suspend has dropped. A read that follows waits T_HV + 2 cycles (L_idle + 5 at T_HV 3)
+     - Medium
+     - Fixed. The abort state yields to a registered preempt whatever the suspend
+     - sequencer_abort_release_latency, sequencer_t_acc_4_abort_release_latency, make model (preempt)
+   * - 5
+     - At T_HV 3, an abort in the cycle after a preempt lowered a program pulse, then a two-cycle link reset, holds the yield until the reset ends, giving L_idle + 5
+     - Medium
+     - Fixed by row 3, and a reset gives the grant at its first edge
+     - sequencer_t_hv_3_abort_pulse_link_reset, formal dedicated_read_latency_abort_thv3
+   * - 6
+     - Dedicated top, T_ACC 4: a test read starts at edge n, a functional read has its address phase in cycle n, and an abort is registered before the read's last access cycle. The port gets the macro at n + 5, not n + 4
+     - Medium
+     - Fixed as row 3
+     - formal dedicated_read_latency_abort_tacc4
+   * - 7
+     - Dedicated top, T_HV 3: a link reset longer than the recovery of a program pulse lowered for a functional read holds the yield until the edge after busy falls, so OKAY comes one cycle late
+     - Low
+     - Fixed. A reset yields at its first edge. The controller gives two-cycle link resets only
+     - formal dedicated_read_latency_link_thv3 and dedicated_read_added_latency, sequencer_pulse_long_link_reset, sequencer_t_hv_3_pulse_long_link_reset
+   * - 8
+     - Shared top, T_HV 3 with aborts: an abort while the port holds a parked erase, the port's release, and a new read in the cycle the erase falls give L_idle + 5
+     - Medium
+     - Fixed as row 4
+     - formal read_latency_thv3_abort and dedicated_read_latency_abort_thv3
