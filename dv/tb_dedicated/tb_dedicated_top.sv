@@ -1989,6 +1989,295 @@ module tb_dedicated_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tests: register writes and START meeting a wrapper that is still running
+  // ---------------------------------------------------------------------------
+  // Wrapper 0 halts on its first read while wrapper 1 reads on in continue
+  // mode. Wrapper 1 runs 4 reads a word over the whole macro, so it stays
+  // locked for about 1,000 cycles after the controller halts.
+  localparam int RUNNING_WRAPPER = 1;
+  localparam int RUNNING_READS = 4 * WORDS;
+
+  // Edges, counted in cycle, at which the running wrapper took a SELECT
+  // update of the watched register and at which its lock fell. They only
+  // place the stimulus, the checks compare against the specification.
+  reg_addr_t       watch_register;
+  longint unsigned watch_select_edge;
+  longint unsigned watch_unlock_edge;
+  bit              watch_locked_last;
+
+  always @(posedge clk) begin
+    if (u_dut.g_wrapper[RUNNING_WRAPPER].u_wrapper_serial.wir_update &&
+        u_dut.g_wrapper[RUNNING_WRAPPER].u_wrapper_serial.opcode == 4'd2 &&
+        u_dut.g_wrapper[RUNNING_WRAPPER].u_wrapper_serial.payload[5:0] == watch_register)
+      watch_select_edge <= cycle;
+    if (watch_locked_last && u_dut.locked[RUNNING_WRAPPER] === 1'b0) watch_unlock_edge <= cycle;
+    watch_locked_last <= u_dut.locked[RUNNING_WRAPPER] === 1'b1;
+  end
+
+  // Wrapper 0 halts on its first word, wrapper 1 reads on with CONTROL as its
+  // selected register and logs a READ fail at every read
+  task automatic start_running_wrapper(output longint unsigned halt_edge);
+    bit [31:0] words[$];
+    words.push_back(ins_select('h3));
+    words.push_back(ins_write_reg(REG_START_ADDR, 0));
+    words.push_back(ins_write_reg(REG_SIZE, SECTORS));
+    words.push_back(ins_select('h1));
+    words.push_back(ins_write_reg(REG_MODE, 1));
+    words.push_back(ins_select('h2));
+    words.push_back(ins_write_reg(REG_CONTROL, 0));
+    words.push_back(ins_select('h3));
+    add_element(words, element(1'b0, 4, OP_READ0, OP_READ0, OP_READ0, 0, 1'b0, COUNT_BINARY, 1'b0,
+                               1'b0, 9));
+    words.push_back(ins_end());
+    load_program(words);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(10_000);
+    check(halted === 1'b1 && u_dut.locked[RUNNING_WRAPPER] === 1'b1,
+          "wrapper 0 halted with wrapper 1 still running");
+    halt_edge = cycle;
+  endtask
+
+  // One run. After `delay` cycles in HALTED the write is sent: a system
+  // WRAPPER_WRITE of PROG_WIDTH with the log clear bit of CONTROL set, or
+  // START ROM, whose MAX_PULSES value 0x488 has that bit set too.
+  task automatic unlock_run(bit rom, int delay, output longint unsigned select_offset,
+                            output longint unsigned unlock_offset);
+    longint unsigned halt_edge;
+    bit        [31:0] status;
+    bit        [31:0] overflow;
+    bit        [31:0] word;
+    bit               rsp_error;
+    string            path = rom ? "START ROM" : "WRAPPER_WRITE";
+
+    prepare(1'b0);
+    for (int m = 0; m < N_MACROS; m++) write_spare(m, 64'd0);
+    watch_register    = rom ? REG_MAX_PULSES : REG_PROG_WIDTH;
+    watch_select_edge = 0;
+    watch_unlock_edge = 0;
+    start_running_wrapper(halt_edge);
+    repeat (delay) @(negedge clk);
+
+    if (rom) begin
+      sys_access(SYS_START, 0, 0, 32'd0, rsp_error, word);
+      check(!rsp_error, "START ROM from HALTED refused");
+      wait_done_or_halted(10_000);
+    end else begin
+      sys_command(SYS_WRAPPER_WRITE, RUNNING_WRAPPER, int'(REG_PROG_WIDTH),
+                  32'(1 << CONTROL_LOG_CLEAR));
+    end
+
+    // wrapper 1 ends its own element, the controller stays halted
+    while (watch_unlock_edge == 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    check(halted === 1'b1, $sformatf("%s: controller left HALTED", path));
+    select_offset = watch_select_edge - halt_edge;
+    unlock_offset = watch_unlock_edge - halt_edge;
+    $display("%s, delay %0d: SELECT update at halt + %0d, unlock at halt + %0d", path, delay,
+             select_offset, unlock_offset);
+
+    // every read of wrapper 1 failed once, the locked wrapper kept its log
+    wrapper_read(RUNNING_WRAPPER, REG_STATUS, status);
+    wrapper_read(RUNNING_WRAPPER, REG_OVERFLOW, overflow);
+    check(status[STATUS_LOG_COUNT+:5] == 16 && overflow[23:0] == RUNNING_READS - 16, $sformatf(
+          "%s, delay %0d: wrapper 1 holds %0d records and %0d counted, expected 16 and %0d",
+          path, delay, status[STATUS_LOG_COUNT+:5], overflow[23:0], RUNNING_READS - 16));
+    check(status[STATUS_REFUSED], $sformatf("%s: SELECT to the locked wrapper not refused", path));
+    if (!rom) begin
+      wrapper_read(RUNNING_WRAPPER, REG_PROG_WIDTH, word);
+      check(word == 32'(PROG_WIDTH_RESET), $sformatf(
+            "WRAPPER_WRITE to the locked wrapper: PROG_WIDTH %0d", word));
+    end
+    reset_dut();
+  endtask
+
+  // The first run places the SELECT update and the unlock. The second moves
+  // the write so that the wrapper refuses the SELECT and unlocks at the next
+  // edge, before the data update.
+  task automatic test_unlock_between_select_and_data();
+    longint unsigned select_offset;
+    longint unsigned unlock_offset;
+    int              delay;
+
+    cycle_limit = cycle + 400_000;
+    for (int rom = 0; rom < 2; rom++) begin
+      unlock_run(rom[0], 0, select_offset, unlock_offset);
+      check(unlock_offset > select_offset + 1, "wrapper 1 unlocked before the SELECT update");
+      delay = int'(unlock_offset - select_offset - 1);
+      unlock_run(rom[0], delay, select_offset, unlock_offset);
+      check(unlock_offset == select_offset + 1, $sformatf(
+            "delay %0d: unlock at %0d, not one edge after the SELECT update at %0d", delay,
+            unlock_offset, select_offset));
+    end
+  endtask
+
+  // START ROM from HALTED while wrapper 1 still runs an element of the RAM
+  // program with a program pulse of 600 cycles. The ROM run pulses at nominal
+  // widths on every macro and runs each of its elements there.
+  localparam int LEFTOVER_PROG_WIDTH = 600;
+
+  task automatic test_rom_after_running_wrapper();
+    bit             [31:0] words[$];
+    bit             [31:0] status;
+    zmb_flash_fault        fault;
+    element_t              reads_erased;
+    int                    first_op  [N_MACROS];
+    int                    programs;
+    int                    erases;
+    int                    mass_erases;
+    int                    long_pulses;
+
+    cycle_limit = cycle + 5_000_000;
+    prepare(1'b1);
+
+    // erased content on the whole macro
+    words.push_back(ins_select('h3));
+    words.push_back(ins_write_reg(REG_START_ADDR, 0));
+    words.push_back(ins_write_reg(REG_SIZE, SECTORS));
+    add_element(words, erase_element(1'b1, 1));
+    words.push_back(ins_end());
+    load_program(words);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(200_000);
+    check(done === 1'b1 && fail === 1'b0, "mass erase program did not end clean");
+
+    // wrapper 0 halts on a stuck-at-0 cell, wrapper 1 reads on
+    fault             = new(FAULT_SA);
+    fault.victim_addr = 17'h0;
+    fault.victim_bit  = 9;
+    fault.stuck_value = 1'b0;
+    cells[0].add_fault(fault);
+    words.delete();
+    words.push_back(ins_select('h2));
+    words.push_back(ins_write_reg(REG_PROG_WIDTH, LEFTOVER_PROG_WIDTH));
+    words.push_back(ins_select('h1));
+    words.push_back(ins_write_reg(REG_MODE, 1));
+    words.push_back(ins_select('h3));
+    reads_erased       = element(1'b0, 4, OP_READ1, OP_READ1, OP_READ1, 0, 1'b0, COUNT_BINARY, 1'b0,
+                                 1'b0, 2);
+    reads_erased.op[3] = OP_READ1;
+    add_element(words, reads_erased);
+    words.push_back(ins_end());
+    load_program(words);
+    sys_command(SYS_START, 0, 1, 32'd0);
+    wait_done_or_halted(10_000);
+    check(halted === 1'b1 && u_dut.locked[RUNNING_WRAPPER] === 1'b1,
+          "wrapper 0 halted with wrapper 1 still running");
+
+    // drop the halted wrapper and start the ROM
+    sys_command(SYS_LINK_RESET, 0, 0, 32'd0);
+    cells[0].clear_faults();
+    foreach (cells[m]) first_op[m] = cells[m].op_log.size();
+    sys_command(SYS_START, 0, 0, 32'd0);
+    wait_done_or_halted(4_000_000);
+    check(done === 1'b1 && halted === 1'b0, "ROM program did not end done");
+    sys_status(status);
+    $display("ROM run after START from HALTED: system STATUS %08h, o_fail %b", status, fail);
+
+    for (int m = 0; m < N_MACROS; m++) begin
+      check_settings(m, NOMINAL_VALUE, "after the ROM program");
+      programs    = 0;
+      erases      = 0;
+      mass_erases = 0;
+      long_pulses = 0;
+      for (int i = first_op[m]; i < cells[m].op_log.size(); i++) begin
+        zmb_flash_op op = cells[m].op_log[i];
+        case (op.kind)
+          FLASH_PROGRAM: begin
+            programs++;
+            if (op.pulse_cycles != NOMINAL_PROGRAM_CYCLES) long_pulses++;
+          end
+          FLASH_ERASE:      erases++;
+          FLASH_MASS_ERASE: mass_erases++;
+          default:          ;
+        endcase
+      end
+      $display("macro %0d: %0d program pulses (%0d not of %0d cycles), %0d sector and %0d mass erases",
+               m, programs, long_pulses, NOMINAL_PROGRAM_CYCLES, erases, mass_erases);
+      check(long_pulses == 0, $sformatf(
+            "macro %0d: %0d program pulses of the ROM run not at the nominal width", m, long_pulses));
+      check(programs == ROM_PROGRAM_PULSES && erases == ROM_SECTOR_ERASES &&
+            mass_erases == ROM_MASS_ERASES, $sformatf(
+            "macro %0d: %0d program, %0d sector erase and %0d mass erase pulses, expected %0d, %0d and %0d",
+            m, programs, erases, mass_erases, ROM_PROGRAM_PULSES, ROM_SECTOR_ERASES,
+            ROM_MASS_ERASES));
+    end
+  endtask
+
+  // LINK_RESET of wrapper 2 at every cycle of a RAM program of five
+  // WRITE_REGs and NOMINAL. A data update that reached the wrapper after its
+  // reset would land on START_ADDR, the register selected at reset.
+  task automatic test_nominal_link_reset_sweep();
+    bit [31:0] words       [$];
+    bit [31:0] word;
+    int        other_values[5] = '{8, 4, 4, 1, 'h111};
+    int        reset_values[5] = '{
+        PROG_WIDTH_RESET, SOFT_WIDTH_RESET, ERASE_WIDTH_RESET, ERASE_PRESCALE_RESET, 'h488
+    };
+    int        step;
+    int        span;
+
+    if (!$value$plusargs("STEP=%d", step)) step = 1;
+    cycle_limit = cycle + 3_000_000;
+    reset_dut();
+    words.push_back(ins_select('hF));
+    for (int i = 0; i < 5; i++) words.push_back(ins_write_reg(NOMINAL_REGISTER[i], other_values[i]));
+    words.push_back(ins_nominal());
+    words.push_back(ins_end());
+    load_program(words);
+
+    // length of the program without a reset
+    sys_command(SYS_START, 0, 1, 32'd0);
+    span = int'(cycle);
+    wait_done_or_halted(10_000);
+    span = int'(cycle) - span;
+    check(done === 1'b1 && fail === 1'b0, "program without a link reset did not end clean");
+    $display("program of five WRITE_REGs and NOMINAL: %0d cycles", span);
+
+    for (int delay = 0; delay <= span; delay += step) begin
+      reset_dut();
+      sys_command(SYS_START, 0, 1, 32'd0);
+      repeat (delay) @(negedge clk);
+      sys_command(SYS_LINK_RESET, 2, 0, 32'd0);
+      wait_done_or_halted(10_000);
+      sys_status(word);
+      check(done === 1'b1 && word[SYS_FAIL] && word[SYS_INCOMPLETE+:4] == 4'b0100, $sformatf(
+            "link reset %0d cycles after START: system STATUS %08h", delay, word));
+      for (int m = 0; m < N_MACROS; m++) begin
+        wrapper_read(m, REG_START_ADDR, word);
+        check(word == 0, $sformatf(
+              "link reset %0d cycles after START: wrapper %0d START_ADDR %05h", delay, m, word));
+        if (m == 2) check_settings(m, reset_values, $sformatf("link reset at %0d", delay));
+        else check_settings(m, NOMINAL_VALUE, $sformatf("link reset at %0d", delay));
+      end
+      if (errors != 0) break;
+    end
+  endtask
+
+  // WRITE_SPARE to a wrapper that has ended its element while the controller
+  // is halted on another one. The wrapper is unlocked, so the write is taken.
+  task automatic test_spare_finished_wrapper();
+    bit [31:0] word;
+    bit        rsp_error;
+
+    cycle_limit = cycle + 400_000;
+    prepare(1'b0);
+    start_halt_program('hF, ERASE_WIDTH);
+    wait_done_or_halted(100_000);
+    check(halted === 1'b1, "controller not halted");
+    while (u_dut.locked[0] !== 1'b0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    wrapper_read(0, REG_STATUS, word);
+    check(word[STATUS_FINISH] && !word[STATUS_BUSY], $sformatf(
+          "wrapper 0: STATUS %08h, expected finished and unlocked", word));
+    sys_access(SYS_WRITE_SPARE, 0, 0, 32'h5, rsp_error, word);
+    check(!rsp_error, "WRITE_SPARE to the unlocked wrapper 0 refused while the controller is halted");
+    sys_ok(SYS_READ_SPARE, 0, 0, 32'd0, word);
+    check(word == (rsp_error ? 32'((1 << SECTORS) - 1) : 32'h5), $sformatf(
+          "wrapper 0: spare map word %08h after WRITE_SPARE", word));
+    abort_and_resume();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Driver test, built only with the C driver of its own file list
   // ---------------------------------------------------------------------------
 `ifdef ZMB_DRIVER_TEST
@@ -2047,6 +2336,10 @@ module tb_dedicated_top #(
       "refusal_classes":   test_refusal_classes();
       "reset_traffic":     test_reset_traffic();
       "halted_write":      test_halted_wrapper_write();
+      "unlock_select_data": test_unlock_between_select_and_data();
+      "rom_after_running": test_rom_after_running_wrapper();
+      "nominal_link_reset": test_nominal_link_reset_sweep();
+      "spare_finished":    test_spare_finished_wrapper();
 `ifdef ZMB_DRIVER_TEST
       "driver":            test_driver();
 `endif
