@@ -2253,6 +2253,51 @@ module tb_dedicated_top #(
     end
   endtask
 
+  // System commands while NOMINAL runs: every one that would reach the
+  // program or a wrapper is refused, and the writes complete as specified
+  task automatic test_nominal_commands();
+    bit [31:0] words       [$];
+    bit [31:0] word;
+    int        other_values[5] = '{8, 4, 4, 1, 'h111};
+    int        in_nominal;
+
+    cycle_limit = cycle + 200_000;
+    reset_dut();
+    words.push_back(ins_select('hF));
+    for (int i = 0; i < 5; i++) words.push_back(ins_write_reg(NOMINAL_REGISTER[i], other_values[i]));
+    words.push_back(ins_nominal());
+    words.push_back(ins_end());
+    load_program(words);
+    sys_command(SYS_START, 0, 1, 32'd0);
+
+    // first SELECT of NOMINAL, seen at wrapper 1
+    watch_register = REG_PROG_WIDTH;
+    watch_select_edge = 0;
+    do @(negedge clk); while (watch_select_edge == 0);
+    watch_select_edge = 0;
+    do @(negedge clk); while (watch_select_edge == 0);
+    in_nominal = int'(cycle);
+
+    sys_refused(SYS_RESUME, 0, 0, 32'd0, "RESUME during NOMINAL");
+    sys_refused(SYS_WRAPPER_CONTROL, 1, 0, 32'(1 << CONTROL_ABORT), "abort during NOMINAL");
+    sys_refused(SYS_WRAPPER_CONTROL, 1, 0, 32'(1 << CONTROL_CONTINUE), "continue during NOMINAL");
+    sys_refused(SYS_WRAPPER_WRITE, 1, int'(REG_CONTROL), 32'(1 << CONTROL_LOG_CLEAR),
+                "WRAPPER_WRITE of CONTROL during NOMINAL");
+    sys_refused(SYS_WRAPPER_WRITE, 2, int'(REG_PROG_WIDTH), 32'd9,
+                "WRAPPER_WRITE of PROG_WIDTH during NOMINAL");
+    sys_refused(SYS_WRAPPER_READ, 3, int'(REG_STATUS), 32'd0, "WRAPPER_READ during NOMINAL");
+    sys_refused(SYS_START, 0, 0, 32'd0, "START during NOMINAL");
+    sys_refused(SYS_LOAD_RAM, 0, 0, ins_end(), "LOAD_RAM during NOMINAL");
+    sys_status(word);
+    check(word[SYS_BUSY] && !word[SYS_DONE], $sformatf("system STATUS %08h during NOMINAL", word));
+    check(done !== 1'b1, "commands outlasted NOMINAL");
+    $display("commands sent from cycle %0d to %0d", in_nominal, cycle);
+
+    wait_done_or_halted(10_000);
+    check(done === 1'b1 && fail === 1'b0, "program with NOMINAL did not end clean");
+    for (int m = 0; m < N_MACROS; m++) check_settings(m, NOMINAL_VALUE, "after NOMINAL");
+  endtask
+
   // WRITE_SPARE to a wrapper that has ended its element while the controller
   // is halted on another one. The wrapper is unlocked, so the write is taken.
   task automatic test_spare_finished_wrapper();
@@ -2339,6 +2384,7 @@ module tb_dedicated_top #(
       "unlock_select_data": test_unlock_between_select_and_data();
       "rom_after_running": test_rom_after_running_wrapper();
       "nominal_link_reset": test_nominal_link_reset_sweep();
+      "nominal_commands":  test_nominal_commands();
       "spare_finished":    test_spare_finished_wrapper();
 `ifdef ZMB_DRIVER_TEST
       "driver":            test_driver();
