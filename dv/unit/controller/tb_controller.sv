@@ -1068,6 +1068,74 @@ module tb_controller;
     end
   endtask
 
+  // START from HALTED while wrapper 1 still runs its element. Wrapper 1
+  // refuses the SELECT of the MAX_PULSES write of NOMINAL and ends its element
+  // at the edge of that refusal. The data update must not reach it, or it
+  // lands on START_ADDR, the register it selected before it was locked.
+  int unlock_reference;
+
+  task automatic nominal_unlock_run(input int run_cycles, output int apply_offset,
+                                    output int finish_offset, output logic [3:0] data_mask);
+    int first_log;
+    apply_reset();
+    clear_program();
+    program_words[0]  = op_select(4'hF);
+    program_words[1]  = op_element();
+    program_words[2]  = 32'h0000_0D0D;
+    program_words[3]  = op_end();
+    program_words[10] = op_select(4'hF);
+    program_words[11] = op_nominal();
+    program_words[12] = op_end();
+    load_rom();
+    for (int n = 0; n < 8; n++) begin
+      plan(0, n, OUTCOME_OK, 20);
+      plan(1, n, OUTCOME_OK, run_cycles);
+      plan(2, n, OUTCOME_OK, 20);
+      plan(3, n, OUTCOME_HALT, 40);
+    end
+    start(1'b0);
+    wait_halted(1000);
+    unlock_reference = u_links.cycle;
+    program_words[0] = op_jump(6'd10);
+    load_rom();
+    first_log = u_links.log_count;
+    start(1'b0);
+    wait_done(2000);
+    while (u_links.phase[1] != 0) @(negedge clk);
+    wait_cycles(2);
+
+    // requests 8 and 9 of NOMINAL are the SELECT and data of MAX_PULSES
+    check(u_links.log_count - first_log == 10, "NOMINAL requests");
+    check_word(u_links.log_data[first_log+8], {4'd2, 26'd0, NOMINAL_REGISTER[4]},
+               "MAX_PULSES select");
+    apply_offset  = u_links.log_cycle[first_log+8] + LATENCY - unlock_reference;
+    finish_offset = u_links.finish_cycle[1] - unlock_reference;
+    data_mask     = u_links.log_mask[first_log+9];
+    log_read      = u_links.log_count;
+    $display("run of %0d cycles: MAX_PULSES SELECT applied at %0d, wrapper 1 finished at %0d",
+             run_cycles, apply_offset, finish_offset);
+  endtask
+
+  task automatic test_nominal_unlock();
+    int         apply_offset;
+    int         finish_offset;
+    int         run_cycles;
+    logic [3:0] data_mask;
+
+    nominal_unlock_run(2000, apply_offset, finish_offset, data_mask);
+    check(finish_offset > apply_offset, "wrapper 1 finished before the MAX_PULSES select");
+    check(data_mask == 4'b0101, "locked wrappers 1 and 3 got the MAX_PULSES data");
+
+    run_cycles = 2000 - (finish_offset - apply_offset);
+    nominal_unlock_run(run_cycles, apply_offset, finish_offset, data_mask);
+    check(finish_offset == apply_offset, "wrapper 1 did not end at the edge of its refusal");
+    check(u_links.refused[1], "SELECT to the running wrapper not refused");
+    check_word(36'(u_links.register_word[1][6'h00]), 36'(preset_word(1, 6'h00)),
+               "START_ADDR of wrapper 1 after NOMINAL");
+    check(data_mask == 4'b0101, $sformatf(
+          "MAX_PULSES data sent to mask %04b, wrapper 1 refused its SELECT", data_mask));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1098,6 +1166,7 @@ module tb_controller;
       "link_reset_timing": test_link_reset_timing();
       "nominal":           test_nominal();
       "nominal_locked":    test_nominal_locked();
+      "nominal_unlock":    test_nominal_unlock();
       default:             fail_test({"unknown test ", test_name});
     endcase
 
