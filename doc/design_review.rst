@@ -197,7 +197,11 @@ background and the reduced layout of the dedicated build were reviewed in the
 same way by a reader who had no part in them. Rows 1 to 7 below are what that
 review showed, with the outcome of each. Rows 8 and 9 come from checking the
 tests of every row in this document and the reset cases of the requirements
-against the specification.
+against the specification. Rows 10 to 12 come from checking the
+specification against the design and from the NOMINAL instruction. Rows 13
+to 15 come from the review of the NOMINAL instruction, of data updates sent
+to unlocked wrappers only and of WRAPPER_WRITE of CONTROL. Rows 16 and 17
+come from the soak runs of the random tests on new seeds.
 
 The cases are listed below.
 
@@ -243,7 +247,7 @@ The cases are listed below.
    * - 7
      - Backgrounds D6 and D7 with their inverses would need more elements than the 64-word ROM holds
      - High
-     - No fault in the program as built. Programs are chained where the content rule allows (~D6 then D7, ~D7 then D6 and D0), and the ROM runs with the pulse settings held in each wrapper, so 28 elements fit in 61 words
+     - No fault in the program as built. Programs are chained where the content rule allows (~D6 then D7, ~D7 then D6 and D0), and one NOMINAL word writes the nominal pulse settings, so 28 elements fit in 62 words
      - controller_top_rom, dedicated_rom_run_time, dedicated_campaign_share, make campaign
    * - 8
      - The dedicated top had no test of the block reset under functional reads, of AHB transfers meeting either edge of that reset, or of a system port command in the first cycle after it, and the refusal classes other than NOT_SPARE were not run through the controller
@@ -255,6 +259,21 @@ The cases are listed below.
      - Low
      - Specification: each wrapper of the dedicated variant sees its own macro as macro 0, so its MACRO register must hold 0 (interface specification, section 11)
      - dedicated_refusal_classes
+   * - 10
+     - A ROM run after a RAM program or a system write that left other pulse settings runs at those settings
+     - Medium
+     - Fixed. The NOMINAL instruction writes the nominal pulse settings to every selected wrapper, and the ROM program uses it
+     - dedicated_rom_nominal, controller_nominal
+   * - 11
+     - A register write to a locked wrapper whose last SELECT was CONTROL: the refused SELECT lets the data act as CONTROL, so the 255 of NOMINAL would continue, abort and clear a halted wrapper
+     - High
+     - Fixed. The controller sends the data update only to unlocked wrappers, for WRITE_REG, NOMINAL and WRAPPER_WRITE
+     - dedicated_rom_nominal_locked, controller_nominal_locked, controller_halt_exit
+   * - 12
+     - A WRAPPER_WRITE of CONTROL to a halted wrapper is refused, although CONTROL writes are never refused, and before the fix of row 11 a configuration write could land on CONTROL
+     - High
+     - Fixed. WRAPPER_WRITE of CONTROL is sent over the control WDR, as WRAPPER_CONTROL is
+     - dedicated_halted_wrapper_write
 
 The review also worked the cases below and found that they hold: back-to-back
 APB transfers with no idle cycle, a pop, clear or continue followed at once by
