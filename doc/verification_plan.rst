@@ -254,15 +254,45 @@ timed-out job fails the target. The jobs are listed below.
      - Shared top, watchdog 4, busy unconstrained
      - A read starts within WATCHDOG_LIMIT cycles or gets ERROR at that cycle. A test wait ends at its WATCHDOG_LIMIT-th busy cycle with a TIMEOUT record and then the TIMEOUT end record
      - Full (PDR)
+   * - read_latency_thv3_abort
+     - Shared top, 2 macros of 8 words, T_ACC 2, T_HV 3, with aborts
+     - Every accepted functional read ends with OKAY within L_idle + 4 cycles
+     - Full (PDR)
+   * - dedicated_read_latency, dedicated_read_latency_tacc3
+     - Dedicated top, 2 macros of 8 words, T_ACC 2 and 3, T_HV 2, with aborts and link resets
+     - As read_latency
+     - Full (PDR)
+   * - dedicated_read_latency_tacc4, dedicated_read_latency_link_thv3
+     - As above at T_ACC 4, and at T_ACC 2 with T_HV 3, link resets of any length
+     - As read_latency
+     - Full (PDR)
+   * - dedicated_read_latency_abort_tacc4, dedicated_read_latency_abort_thv3, dedicated_read_latency_tacc4_thv3
+     - As above with aborts and link resets, at T_ACC 4, at T_HV 3, and at T_ACC 4 with T_HV 3
+     - As read_latency
+     - Full (PDR)
+   * - dedicated_read_added_latency, dedicated_read_added_latency_tacc3
+     - As above, T_ACC 2 and 3, T_HV 2, with aborts and link resets
+     - Every accepted functional read ends within L_idle + 3 cycles, the added latency max(T_ACC, T_HV + 1)
+     - Full (PDR)
+   * - dedicated_busy_watchdog
+     - Dedicated top, watchdog 4, busy unconstrained, with aborts and link resets
+     - As busy_watchdog, for each wrapper
+     - Full (PDR)
 
-The latency and watchdog jobs run the shared top with the wrapper replaced
-by the real sequencer under free ops and configuration, and the APB block by
-free spare maps. A timed macro is busy exactly in its pulses and the T_HV
+The shared latency and watchdog jobs run the shared top with the wrapper
+replaced by the real sequencer under free ops and configuration, and the APB
+block by free spare maps. The dedicated jobs run the dedicated top with the
+serial front end and the real sequencer of each wrapper, under free ops,
+configuration, start and abort. The controller and the link master are
+replaced by free spare maps and free link resets of any length, and the
+system port is left free. A timed macro is busy exactly in its pulses and the T_HV
 cycles after them. AHB reads are free under AHB-Lite rules. The same
 properties run in simulation as assertions at the end of the arbiter and the
-sequencer, and as a read latency checker bound into the shared top
-(``dv/tb/tb_read_latency_checks.sv``). The dedicated top is not proved: its
-link resets are checked by simulation alone. A job on the known-issues list
+sequencer, and as a read latency checker (``dv/tb/tb_read_latency_checks.sv``)
+bound into both tops, so every top-level test checks the same bound. On the
+dedicated top the checker also takes reads that meet an abort or a link
+reset. On the shared top it leaves out reads that meet an abort, which the
+shared jobs with aborts prove. A job on the known-issues list
 that ends with a counterexample is reported as KNOWN-FAIL.
 
 7 Coverage
