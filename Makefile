@@ -21,6 +21,10 @@ MUTANT_SEED    ?= 1
 MUTANT_COUNT   ?= 30
 UNITS          ?=
 MUTANT_TESTS   ?=
+SOAK_FIRST     ?= 1000
+SOAK_SEEDS     ?= 40
+SOAK_TIMEOUT   ?= 1800
+SOAK_TESTS     ?= ^(top_|soak_|dedicated_(ahb_traffic|halt_|system_port|ram_program_rinit|random_))
 
 LINT_WAIVERS   := rtl/lint_waivers.vlt
 
@@ -79,6 +83,7 @@ help:
 	@echo "make coverage      line and branch coverage of the RTL and the cover points"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
 	@echo "make campaign      full fault campaign on the dedicated build (not in CI)"
+	@echo "make soak          random top-level tests on SOAK_SEEDS new seeds from SOAK_FIRST (not in CI)"
 	@echo "make clean         remove $(BUILD_DIR)/"
 
 # -----------------------------------------------------------------------------
@@ -141,14 +146,21 @@ mutants-draw:
 # Clean
 # -----------------------------------------------------------------------------
 # -----------------------------------------------------------------------------
-# Outside CI: protocol models and the full fault campaign
+# Outside CI: protocol models, the full fault campaign and the soak
 # -----------------------------------------------------------------------------
-.PHONY: model campaign
+.PHONY: model campaign soak
 model:
 	dv/protocol/run_models.sh $(BUILD_DIR)/model
 
 campaign:
 	$(PYTHON) dv/campaign/run_campaign.py --jobs $(JOBS) --log-dir $(BUILD_DIR)/campaign
+
+# The registered random tests and dv/soak/soak.list on a range of new seeds.
+# The seeds of the test lists stay as they are.
+soak:
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(SOAK_TIMEOUT) \
+	  --log-dir $(BUILD_DIR)/soak --lists dv/tb/tests.list dv/tb_dedicated/tests.list \
+	  dv/soak/soak.list --filter '$(SOAK_TESTS)' --seeds $(SOAK_FIRST):$(SOAK_SEEDS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -25,6 +25,8 @@ ANY_PASS_LINE = re.compile(r"^(?!#).*TEST PASSED.*$", re.MULTILINE)
 # A failure may also come inside the message of $fatal
 FAIL_LINE = re.compile(r"TEST FAILED\b.*$", re.MULTILINE)
 TARGET_LINE = re.compile(r"^TARGET .*$", re.MULTILINE)
+TARGET_FAIL = re.compile(r"^TARGET .*\bFAIL\b.*$", re.MULTILINE)
+SEED_RANGE = re.compile(r"^([0-9]+):([1-9][0-9]*)$")
 # Taken off the plusargs and turned into the options of SIM_RANDOM_INIT
 RANDOM_INIT_ARG = "+RANDOM_INIT="
 
@@ -95,6 +97,33 @@ def load_tests(root, patterns=DEFAULT_LISTS):
             test.problem = f"name already registered at {first_seen[test.name]}"
         first_seen.setdefault(test.name, test.origin)
     return tests
+
+
+def expand_seeds(tests, first, count):
+    """One run of every test per seed of first .. first+count-1, in place of the
+    seed it is registered with. Tests that differ only in their seed give the
+    same runs, so only the first of them is kept."""
+    runs = []
+    kept = {}
+    merged = {}
+    for test in tests:
+        key = (test.file_list, test.top, tuple(test.plusargs), test.random_init)
+        if test.problem:
+            runs.append(test)
+            continue
+        if key in kept:
+            merged.setdefault(kept[key], []).append(test.name)
+            continue
+        kept[key] = test.name
+        for seed in range(first, first + count):
+            runs.append(Test(f"{test.name}.s{seed}", test.file_list, test.top, str(seed),
+                             list(test.plusargs), test.origin, test.problem, test.random_init))
+    return runs, merged
+
+
+def base_name(name):
+    """Registered name of a run, without the seed that --seeds appends."""
+    return re.sub(r"\.s[0-9]+$", "", name)
 
 
 def read_names(path):
@@ -271,6 +300,8 @@ def main():
                         help="test lists, as paths or glob patterns")
     parser.add_argument("--sim", default=os.environ.get("SIM_RUN", ""),
                         help="simulator command template (default: $SIM_RUN)")
+    parser.add_argument("--seeds", default="", metavar="FIRST:COUNT",
+                        help="run every test on COUNT seeds from FIRST instead of its own seed")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -283,6 +314,14 @@ def main():
         print(f"no tests matching '{args.filter}' found in " + " ".join(args.lists))
         print("0 passed, 0 failed")
         return 1
+    merged = {}
+    if args.seeds:
+        seed_range = SEED_RANGE.match(args.seeds)
+        if not seed_range:
+            print(f"--seeds '{args.seeds}' is not FIRST:COUNT with COUNT above 0")
+            print(f"0 passed, {len(tests)} failed")
+            return 1
+        tests, merged = expand_seeds(tests, int(seed_range.group(1)), int(seed_range.group(2)))
     problem = ""
     if not args.sim:
         problem = "no simulator command: set SIM_RUN or pass --sim"
@@ -298,6 +337,8 @@ def main():
         os.remove(stale)
 
     print(f"running {len(tests)} tests on {args.jobs} jobs, time-out {args.timeout} s")
+    if args.seeds:
+        return run_seeds(args, root, log_dir, tests, merged, known)
 
     def report(outcome):
         name = outcome.test.name
@@ -340,6 +381,63 @@ def main():
               f"take it off {KNOWN_ISSUES}")
     print(f"{len(known_failed)} known failures, {len(fixed)} known issues now passing")
     print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+# -----------------------------------------------------------------------------
+# Seed ranges
+# -----------------------------------------------------------------------------
+# Every failing run fails the whole range, known issues included, and a TARGET
+# line that reports FAIL fails its run. Only the logs of failing runs are kept.
+def run_seeds(args, root, log_dir, runs, merged, known):
+    for name, others in merged.items():
+        print(f"{', '.join(others)}: same runs as {name}, not repeated")
+    start = time.monotonic()
+
+    def judge_targets(outcome):
+        if outcome.passed and outcome.log_path:
+            missed = TARGET_FAIL.findall(read_log(outcome.log_path))
+            if missed:
+                outcome.passed = False
+                outcome.reason = missed[0].strip()
+        return outcome
+
+    def report(outcome):
+        if outcome.passed:
+            if outcome.log_path and os.path.exists(outcome.log_path):
+                os.remove(outcome.log_path)
+            return
+        note = " (on the known-issues list)" if base_name(outcome.test.name) in known else ""
+        log_note = f" (log {os.path.relpath(outcome.log_path, root)})" if outcome.log_path else ""
+        print(f"FAIL       {outcome.test.name:<44} {outcome.seconds:7.1f} s  "
+              f"{outcome.reason}{note}{log_note}", flush=True)
+
+    try:
+        outcomes = run_parallel(
+            args.jobs,
+            lambda test: judge_targets(run_test(test, root, args.sim, log_dir, args.timeout)),
+            runs, report)
+    except KeyboardInterrupt:
+        print("interrupted")
+        return 130
+
+    # Summary per registered test
+    outcomes.sort(key=lambda outcome: outcome.test.name)
+    target_lines = [f"{line}  [{outcome.test.name}]"
+                    for outcome in outcomes for line in outcome.targets]
+    with open(os.path.join(log_dir, "targets.txt"), "w", encoding="utf-8") as handle:
+        handle.writelines(line + "\n" for line in target_lines)
+    groups = {}
+    for outcome in outcomes:
+        groups.setdefault(base_name(outcome.test.name), []).append(outcome)
+    print(f"\n{'test':<36} {'runs':>5} {'failed':>6} {'seconds':>8}  failing seeds")
+    for name, group in sorted(groups.items()):
+        bad = [outcome.test.seed for outcome in group if not outcome.passed]
+        seconds = sum(outcome.seconds for outcome in group)
+        print(f"{name:<36} {len(group):>5} {len(bad):>6} {seconds:8.0f}  {' '.join(bad)}")
+    failed = [outcome for outcome in outcomes if not outcome.passed]
+    print(f"\nseeds {args.seeds}, {time.monotonic() - start:.0f} s on {args.jobs} jobs")
+    print(f"{len(outcomes) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 
