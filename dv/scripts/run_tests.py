@@ -104,18 +104,22 @@ def expand_seeds(tests, first, count):
     seed it is registered with. Tests that differ only in their seed give the
     same runs, so only the first of them is kept."""
     runs = []
+    distinct = []
     kept = {}
     merged = {}
     for test in tests:
         key = (test.file_list, test.top, tuple(test.plusargs), test.random_init)
         if test.problem:
             runs.append(test)
-            continue
-        if key in kept:
+        elif key in kept:
             merged.setdefault(kept[key], []).append(test.name)
-            continue
-        kept[key] = test.name
-        for seed in range(first, first + count):
+        else:
+            kept[key] = test.name
+            distinct.append(test)
+
+    # Seed by seed, so that a run cut short has covered every test
+    for seed in range(first, first + count):
+        for test in distinct:
             runs.append(Test(f"{test.name}.s{seed}", test.file_list, test.top, str(seed),
                              list(test.plusargs), test.origin, test.problem, test.random_init))
     return runs, merged
