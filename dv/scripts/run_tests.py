@@ -416,14 +416,21 @@ def run_seeds(args, root, log_dir, runs, merged, known):
         print(f"FAIL       {outcome.test.name:<44} {outcome.seconds:7.1f} s  "
               f"{outcome.reason}{note}{log_note}", flush=True)
 
+    # An interrupted range still gets the summary of the runs that ended
+    outcomes = []
+    interrupted = False
+
+    def record(outcome):
+        outcomes.append(outcome)
+        report(outcome)
+
     try:
-        outcomes = run_parallel(
+        run_parallel(
             args.jobs,
             lambda test: judge_targets(run_test(test, root, args.sim, log_dir, args.timeout)),
-            runs, report)
+            runs, record)
     except KeyboardInterrupt:
-        print("interrupted")
-        return 130
+        interrupted = True
 
     # Summary per registered test
     outcomes.sort(key=lambda outcome: outcome.test.name)
@@ -441,8 +448,10 @@ def run_seeds(args, root, log_dir, runs, merged, known):
         print(f"{name:<36} {len(group):>5} {len(bad):>6} {seconds:8.0f}  {' '.join(bad)}")
     failed = [outcome for outcome in outcomes if not outcome.passed]
     print(f"\nseeds {args.seeds}, {time.monotonic() - start:.0f} s on {args.jobs} jobs")
+    if interrupted:
+        print(f"interrupted after {len(outcomes)} of {len(runs)} runs")
     print(f"{len(outcomes) - len(failed)} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    return 130 if interrupted else (1 if failed else 0)
 
 
 if __name__ == "__main__":
