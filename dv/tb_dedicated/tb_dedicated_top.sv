@@ -1440,6 +1440,752 @@ module tb_dedicated_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: random RAM programs under traffic and a link reset
+  // ---------------------------------------------------------------------------
+  // The programs test sectors 0 to 2 of every macro. Sector 3 is not spare and
+  // takes the functional reads, so every read to it is served and preempts the
+  // test, and its reads are told apart from test reads at the pins.
+  localparam int RANGE_SECTORS = SECTORS - 1;
+  localparam int RANGE_WORDS = RANGE_SECTORS * SECTOR_WORDS;
+  localparam bit [31:0] ILLEGAL_WORD = 32'hF000_0000;
+
+  typedef enum int {
+    STATE_UNKNOWN,
+    STATE_ERASED,
+    STATE_DATA
+  } content_state_e;
+
+  // Prediction of one run, for one placement of the link reset
+  pin_op_t   plan_ops      [N_MACROS] [$];
+  int        plan_fails    [N_MACROS];
+  int        plan_programs [N_MACROS];
+  bit        plan_error    [N_MACROS];
+  bit        plan_ran      [N_MACROS];
+  element_t  plan_last     [N_MACROS];
+  end_code_e plan_code     [N_MACROS];
+  bit        plan_fail;
+  int        plan_runs;
+  string     plan_trace    [$];
+
+  // Seen at the end of a run
+  zmb_flash_op seen_ops      [N_MACROS] [$];
+  bit   [31:0] seen_status   [N_MACROS];
+  bit   [31:0] seen_overflow [N_MACROS];
+  bit   [31:0] seen_element  [N_MACROS];
+  bit   [31:0] seen_err_addr [N_MACROS];
+  bit   [31:0] seen_hist     [N_MACROS] [2];
+  bit   [31:0] seen_system;
+  bit          seen_done;
+  bit          seen_fail_pin;
+
+  function automatic bit traffic_read(zmb_flash_op op);
+    return op.kind == FLASH_READ && op.margin == MARGIN_NORMAL &&
+        int'(op.addr) >> OFFSET_BITS == SECTORS - 1;
+  endfunction
+
+  function automatic element_t draw_program_element(int elem_id);
+    element_t e;
+    int count;
+    int pick = $urandom_range(99);
+    e             = '0;
+    e.down        = 1'($urandom_range(1));
+    e.count_mode  = count_mode_e'($urandom_range(2));
+    e.column_fast = 1'($urandom_range(1));
+    e.background  = 4'($urandom_range(7));
+    e.invert      = 1'($urandom_range(1));
+    e.elem_id     = 8'(elem_id);
+
+    // Unused op fields carry any code, reserved ones included
+    for (int j = 0; j < 4; j++) e.op[j] = 3'($urandom_range(7));
+    if (pick < 20) begin
+      e.op_count_m1 = 0;
+      e.op[0]       = OP_ERASE;
+    end else if (pick < 24) begin
+      e.op_count_m1 = 0;
+      e.op[0]       = OP_ERASE;
+      e.mass_erase  = 1'b1;
+    end else if (pick < 48) begin
+      case ($urandom_range(3))
+        0: begin
+          e.op_count_m1 = 0;
+          e.op[0]       = OP_PROGRAM;
+        end
+        1: begin
+          e.op_count_m1 = 1;
+          e.op[0]       = OP_READ1;
+          e.op[1]       = OP_PROGRAM;
+        end
+        2: begin
+          e.op_count_m1 = 2;
+          e.op[0]       = OP_READ1;
+          e.op[1]       = OP_PROGRAM;
+          e.op[2]       = OP_READ0;
+        end
+        default: begin
+          e.op_count_m1 = 1;
+          e.op[0]       = OP_PROGRAM;
+          e.op[1]       = OP_READ0;
+        end
+      endcase
+    end else if (pick < 80) begin
+      count         = $urandom_range(4, 1);
+      e.op_count_m1 = 2'(count - 1);
+      for (int j = 0; j < count; j++) e.op[j] = ($urandom_range(3) == 0) ? OP_READ1 : OP_READ0;
+    end else if (pick < 86) begin
+      count         = $urandom_range(4, 1);
+      e.op_count_m1 = 2'(count - 1);
+      for (int j = 0; j < count; j++) e.op[j] = 3'($urandom_range(2));
+    end else if (pick < 91) begin
+      count         = $urandom_range(4, 1);
+      e.op_count_m1 = 2'(count - 1);
+      for (int j = 0; j < count; j++) e.op[j] = 3'($urandom_range(2));
+      if ($urandom_range(1)) e.op[$urandom_range(count - 1)] = 3'($urandom_range(7, 4));
+      else e.count_mode = COUNT_RESERVED;
+    end else if (pick < 95) begin
+      e.op_count_m1 = 2'($urandom_range(3, 1));
+      for (int j = 0; j <= int'(e.op_count_m1); j++) e.op[j] = 3'($urandom_range(1));
+      e.op[$urandom_range(int'(e.op_count_m1))] = OP_ERASE;
+    end else begin
+      e.op_count_m1 = 0;
+      e.op[0]       = OP_READ0;
+      e.background  = 4'($urandom_range(15, 8));
+    end
+    return e;
+  endfunction
+
+  // Forward jumps and counted loops only, so every program ends
+  function automatic void draw_program(ref bit [31:0] words[$]);
+    int elem_id = 16;
+    words.delete();
+    config_words(words, 'hF, 1'b0, RANGE_SECTORS, PROG_WIDTH, ERASE_WIDTH);
+    add_element(words, draw_program_element(elem_id++));
+    while (words.size() < PROGRAM_WORDS - 6) begin
+      int pick = $urandom_range(99);
+      int at;
+      if (pick < 14) begin
+        words.push_back(ins_select($urandom_range(15, 1)));
+      end else if (pick < 58) begin
+        add_element(words, draw_program_element(elem_id++));
+      end else if (pick < 70) begin
+        words.push_back(ins_load_count($urandom_range(2)));
+        at = words.size();
+        add_element(words, draw_program_element(elem_id++));
+        words.push_back(ins_loop(at));
+      end else if (pick < 86) begin
+        at = words.size();
+        words.push_back(32'd0);
+        if ($urandom_range(1)) words.push_back(ins_select($urandom_range(15, 1)));
+        add_element(words, draw_program_element(elem_id++));
+        words[at] = ins_branch_fail(words.size());
+      end else begin
+        at = words.size();
+        words.push_back(32'd0);
+        if ($urandom_range(1)) words.push_back(ILLEGAL_WORD);
+        else add_element(words, draw_program_element(elem_id++));
+        words[at] = ins_jump(words.size());
+      end
+    end
+    words.push_back(($urandom_range(9) == 0) ? ILLEGAL_WORD : ins_end());
+  endfunction
+
+  // Refusal of an element on the range of the programs, from the table of
+  // refusals and the content rules
+  function automatic end_code_e program_refusal(element_t e, content_state_e state, data_t stored);
+    int   count = int'(e.op_count_m1) + 1;
+    bit   erases = 1'b0;
+    bit   writes = 1'b0;
+    data_t word = pattern(int'(e.background), e.invert);
+    for (int j = 0; j < count; j++) if (e.op[j] > OP_ERASE) return END_RESERVED_OP;
+    if (e.count_mode == COUNT_RESERVED) return END_RESERVED_OP;
+    for (int j = 0; j < count; j++) begin
+      erases |= e.op[j] == OP_ERASE;
+      writes |= e.op[j] == OP_PROGRAM;
+    end
+    if (erases && count > 1) return END_ERASE_MIXED;
+    if (e.background > 7) return END_BACKGROUND_RANGE;
+    if (erases && e.mass_erase) return END_NOT_SPARE;
+    for (int j = 0; j < count; j++) begin
+      if (e.op[j] == OP_ERASE) state = STATE_ERASED;
+      if (e.op[j] == OP_PROGRAM) begin
+        if (state == STATE_UNKNOWN) return END_ZERO_TO_ONE;
+        if (state == STATE_DATA && (word & ~stored) != '0) return END_ZERO_TO_ONE;
+        state  = STATE_DATA;
+        stored = word;
+      end
+    end
+    return END_OK;
+  endfunction
+
+  // Runs the program as the controller should. The link-reset wrapper leaves
+  // the selection before element run reset_run, or after taking part in it
+  // with its error not seen (cut). Returns 0 for a program that does not end.
+  function automatic bit plan_program(bit [31:0] words[$], int reset_wrapper, int reset_run,
+                                      bit cut);
+    content_state_e state       [N_MACROS];
+    data_t          stored      [N_MACROS];
+    data_t          cells_now   [N_MACROS];
+    bit      [ 3:0] selected = '0;
+    bit      [ 3:0] present = 4'hF;
+    int             pc = 0;
+    int             counter = 0;
+    bit             last_error = 1'b0;
+
+    plan_fail = 1'b0;
+    plan_runs = 0;
+    plan_trace.delete();
+    for (int w = 0; w < N_MACROS; w++) begin
+      plan_ops[w].delete();
+      plan_fails[w]    = 0;
+      plan_programs[w] = 0;
+      plan_error[w]    = 1'b0;
+      plan_ran[w]      = 1'b0;
+      plan_last[w]     = '0;
+      plan_code[w]     = END_OK;
+      state[w]         = STATE_UNKNOWN;
+      stored[w]        = '0;
+      cells_now[w]     = ALL_ONES;
+    end
+
+    for (int step = 0; step < 4096; step++) begin
+      bit [31:0] word = (pc < words.size()) ? words[pc] : 32'd0;
+      case (word[31:28])
+        OPC_END: begin
+          if (reset_wrapper >= 0) plan_fail = 1'b1;
+          return 1'b1;
+        end
+        OPC_SELECT: begin
+          selected = word[3:0] & present;
+          pc++;
+        end
+        OPC_WRITE_REG, OPC_LOAD_COUNT: begin
+          if (word[31:28] == OPC_LOAD_COUNT) counter = int'(word[15:0]);
+          pc++;
+        end
+        OPC_ELEMENT: begin
+          element_t e = element_t'(words[pc+1]);
+          if (reset_wrapper >= 0 && plan_runs == reset_run && !cut) begin
+            present[reset_wrapper]  = 1'b0;
+            selected[reset_wrapper] = 1'b0;
+          end
+          last_error = 1'b0;
+          for (int w = 0; w < N_MACROS; w++) begin
+            end_code_e code;
+            bit error;
+            if (!selected[w]) continue;
+            code = program_refusal(e, state[w], stored[w]);
+            error = code != END_OK;
+            if (code == END_OK && e.op[0] == OP_ERASE) begin
+              predict_element(e, 0, RANGE_SECTORS, plan_ops[w]);
+              cells_now[w] = ALL_ONES;
+              state[w]     = STATE_ERASED;
+            end else if (code == END_OK) begin
+              data_t word_d = pattern(int'(e.background), e.invert);
+              data_t value = cells_now[w];
+              int fails = 0;
+              int programs = 0;
+              predict_element(e, 0, RANGE_SECTORS, plan_ops[w]);
+              for (int j = 0; j <= int'(e.op_count_m1); j++)
+              case (e.op[j])
+                OP_READ0: fails += value != word_d;
+                OP_READ1: fails += value != ALL_ONES;
+                default: begin
+                  value = value & word_d;
+                  programs++;
+                  state[w]  = STATE_DATA;
+                  stored[w] = word_d;
+                end
+              endcase
+              cells_now[w] = value;
+              plan_fails[w] += fails * RANGE_WORDS;
+              plan_programs[w] += programs * RANGE_WORDS;
+              error = fails != 0;
+            end
+            plan_ran[w]   = 1'b1;
+            plan_last[w]  = e;
+            plan_code[w]  = code;
+            plan_error[w] = error;
+            plan_fail |= error;
+            if (!(reset_wrapper == w && plan_runs == reset_run && cut)) last_error |= error;
+          end
+          plan_trace.push_back($sformatf("pc %0d element %08h on %b", pc, 32'(e), selected));
+          if (reset_wrapper >= 0 && plan_runs == reset_run && cut) begin
+            present[reset_wrapper]  = 1'b0;
+            selected[reset_wrapper] = 1'b0;
+          end
+          plan_runs++;
+          pc += 2;
+        end
+        OPC_LOOP: begin
+          if (counter != 0) begin
+            counter--;
+            pc = int'(word[5:0]);
+          end else pc++;
+        end
+        OPC_JUMP: pc = int'(word[5:0]);
+        OPC_BRANCH_FAIL: pc = last_error ? int'(word[5:0]) : pc + 1;
+        default: begin
+          plan_fail = 1'b1;
+          return 1'b1;
+        end
+      endcase
+    end
+    return 1'b0;
+  endfunction
+
+  // Test ops of one macro at the pins, functional reads left out
+  function automatic void collect_test_ops(int macro, int first);
+    seen_ops[macro].delete();
+    for (int i = first; i < cells[macro].op_log.size(); i++)
+      if (!traffic_read(cells[macro].op_log[i])) seen_ops[macro].push_back(cells[macro].op_log[i]);
+  endfunction
+
+  function automatic bit same_op(zmb_flash_op op, pin_op_t expected);
+    bit same = op.kind == expected.kind && op.addr == expected.addr;
+    if (op.kind == FLASH_READ) same &= op.margin == expected.margin;
+    if (op.kind == FLASH_PROGRAM) same &= op.data == expected.data;
+    return same;
+  endfunction
+
+  // Agreement of what was seen with the plan. A reset wrapper may stop early,
+  // and its aborted pulse is left out.
+  function automatic bit plan_agrees(int reset_wrapper, bit report);
+    bit agree = 1'b1;
+    bit [31:0] expected_status;
+    bit [15:0] error_lines = '0;
+    for (int w = 0; w < N_MACROS; w++) begin
+      zmb_flash_op kept[$];
+      int logged = (plan_fails[w] > 16) ? 16 : plan_fails[w];
+      int counted = plan_fails[w] - logged;
+      for (int i = 0; i < seen_ops[w].size(); i++)
+        if (!(w == reset_wrapper && seen_ops[w][i].aborted)) kept.push_back(seen_ops[w][i]);
+      if ((w == reset_wrapper) ? kept.size() > plan_ops[w].size() : kept.size() != plan_ops[w].size()) begin
+        agree = 1'b0;
+        if (report) error($sformatf("macro %0d: %0d test ops at the pins, %0d predicted", w,
+                                    kept.size(), plan_ops[w].size()));
+      end
+      foreach (kept[i]) begin
+        if (i >= plan_ops[w].size()) break;
+        if (!same_op(kept[i], plan_ops[w][i])) begin
+          agree = 1'b0;
+          if (report)
+            error($sformatf("macro %0d op %0d: %s, predicted %s at %05h margin %0d data %018h",
+                            w, i, kept[i].to_string(), kind_name(plan_ops[w][i].kind),
+                            plan_ops[w][i].addr, plan_ops[w][i].margin, plan_ops[w][i].data));
+          break;
+        end
+      end
+      if (w == reset_wrapper) continue;
+
+      // Registers of a wrapper that ran to the end
+      error_lines[w] = plan_error[w];
+      expected_status = 32'(logged) << STATUS_LOG_COUNT;
+      if (plan_ran[w]) begin
+        expected_status[STATUS_FINISH] = 1'b1;
+        expected_status[STATUS_ERROR]  = plan_error[w];
+        expected_status[STATUS_END_CODE+:4] = plan_code[w];
+      end
+      if (seen_status[w][16:0] !== expected_status[16:0] ||
+          seen_overflow[w] !== 32'(counted) ||
+          (plan_ran[w] && seen_element[w] !== 32'(plan_last[w])) ||
+          seen_err_addr[w][31] !== (plan_fails[w] != 0) ||
+          seen_hist[w][0] !== 0 || seen_hist[w][1] !== 32'(plan_programs[w])) begin
+        agree = 1'b0;
+        if (report)
+          error($sformatf(
+                "wrapper %0d: STATUS %08h OVERFLOW %0d ELEMENT %08h ERR_ADDR %08h HIST0 %0d HIST1 %0d, predicted STATUS %08h OVERFLOW %0d ELEMENT %08h %0d fails HIST1 %0d",
+                w, seen_status[w], seen_overflow[w], seen_element[w], seen_err_addr[w],
+                seen_hist[w][0], seen_hist[w][1], expected_status, counted, 32'(plan_last[w]),
+                plan_fails[w], plan_programs[w]));
+      end
+    end
+
+    if (!seen_done || seen_fail_pin !== plan_fail || !seen_system[SYS_DONE] ||
+        seen_system[SYS_BUSY] || seen_system[SYS_HALTED] || seen_system[SYS_FAIL] !== plan_fail ||
+        seen_system[SYS_INCOMPLETE+:4] !== ((reset_wrapper >= 0) ? 4'(1 << reset_wrapper) : 4'd0) ||
+        seen_system[SYS_ERROR_SET+:4] !== error_lines[3:0]) begin
+      agree = 1'b0;
+      if (report)
+        error($sformatf("system STATUS %08h, o_done %b, o_fail %b; predicted fail %b, error lines %b",
+                        seen_system, seen_done, seen_fail_pin, plan_fail, error_lines[3:0]));
+    end
+    return agree;
+  endfunction
+
+  // Functional reads of sector 3, with writes and words past the macro
+  task automatic sector_traffic(int idle_max);
+    while (traffic_on) begin
+      int pick = $urandom_range(99);
+      int macro = $urandom_range(N_MACROS - 1);
+      int idle = $urandom_range(idle_max);
+      bit okay;
+      bit [71:0] data;
+      int latency;
+      bit locked_window;
+      repeat (idle) @(negedge clk);
+      if (pick < 94) begin
+        ahb_checked_read(macro, addr_t'(((SECTORS - 1) << OFFSET_BITS) | $urandom_range(SECTOR_WORDS - 1)),
+                         idle == 0);
+      end else begin
+        bit [16:0] word = (pick < 97) ? 17'($urandom_range(WORDS - 1)) : 17'(WORDS + $urandom_range(WORDS - 1));
+        ahb_transfer({10'd0, 2'(macro), word, 3'd0}, pick < 97, 1'b0, okay, data, latency, locked_window);
+        check(!okay, $sformatf("AHB %s to word %05h of macro %0d: OKAY where ERROR is due",
+                               (pick < 97) ? "write" : "read", word, macro));
+        if (!okay) ahb_errors++;
+      end
+    end
+  endtask
+
+  task automatic run_random_program(int index);
+    bit       [31:0] words  [$];
+    bit       [31:0] word;
+    int              first  [N_MACROS];
+    int              reset_wrapper = -1;
+    int              reset_delay = 0;
+    bit              reset_after_done = 1'b0;
+    bit              agreed = 1'b0;
+    longint unsigned start;
+
+    prepare(1'b0);
+    for (int m = 0; m < N_MACROS; m++) begin
+      write_spare(m, 64'((1 << RANGE_SECTORS) - 1));
+      for (int w = 0; w < SECTOR_WORDS; w++)
+        cells[m].load_word(addr_t'(((SECTORS - 1) << OFFSET_BITS) | w),
+                           {$urandom(), $urandom(), $urandom()});
+      first[m] = cells[m].op_log.size();
+    end
+    draw_program(words);
+    load_program(words);
+    if ($urandom_range(3) != 0) begin
+      reset_wrapper = $urandom_range(N_MACROS - 1);
+      reset_delay   = $urandom_range(12_000);
+    end
+    void'(plan_program(words, -1, 0, 1'b0));
+    $display("program %0d: %0d words, %0d element runs, link reset of wrapper %0d after %0d cycles",
+             index, words.size(), plan_runs, reset_wrapper, reset_delay);
+    foreach (words[i]) $display("  %2d: %08h", i, words[i]);
+
+    traffic_on = 1'b1;
+    fork
+      sector_traffic($urandom_range(40, 2));
+    join_none
+    sys_command(SYS_START, 0, 1, 32'd0);
+    start = cycle;
+    if (reset_wrapper >= 0) begin
+      while (cycle < start + reset_delay && done !== 1'b1) @(negedge clk);
+      reset_after_done = done === 1'b1;
+      sys_command(SYS_LINK_RESET, reset_wrapper, 0, 32'd0);
+      $display("  link reset of wrapper %0d at cycle %0d%s", reset_wrapper, cycle,
+               reset_after_done ? ", program already done" : "");
+    end
+    wait_done_or_halted(2_000_000);
+    traffic_on = 1'b0;
+    wait fork;
+    $display("  done after %0d cycles", cycle - start);
+
+    // What the run left
+    seen_done     = done === 1'b1;
+    seen_fail_pin = fail === 1'b1;
+    sys_status(seen_system);
+    foreach (cells[m]) begin
+      cells[m].close_pending();
+      collect_test_ops(m, first[m]);
+      wrapper_read(m, REG_STATUS, seen_status[m]);
+      wrapper_read(m, REG_OVERFLOW, seen_overflow[m]);
+      wrapper_read(m, REG_ELEMENT, seen_element[m]);
+      wrapper_read(m, REG_ERR_ADDR, seen_err_addr[m]);
+      wrapper_read(m, reg_addr_t'(REG_HIST_BASE + 0), seen_hist[m][0]);
+      wrapper_read(m, reg_addr_t'(REG_HIST_BASE + 1), seen_hist[m][1]);
+      if (m != reset_wrapper)
+        for (int i = 0; i < seen_ops[m].size(); i++)
+          if (seen_ops[m][i].kind == FLASH_PROGRAM)
+            check(seen_ops[m][i].pulse_cycles == PROG_WIDTH && !seen_ops[m][i].aborted, $sformatf(
+                  "program %0d: %s", index, seen_ops[m][i].to_string()));
+    end
+
+    // The link reset falls somewhere in the run, so every placement is tried
+    if (reset_wrapper < 0) agreed = plan_program(words, -1, 0, 1'b0) && plan_agrees(-1, 1'b0);
+    else if (reset_after_done) agreed = plan_program(words, reset_wrapper, 1 << 20, 1'b0) &&
+        plan_agrees(reset_wrapper, 1'b0);
+    else
+      for (int run = 0; run <= 256 && !agreed; run++)
+        for (int cut = 0; cut < 2 && !agreed; cut++)
+          if (plan_program(words, reset_wrapper, run, 1'(cut)) && run <= plan_runs)
+            agreed = plan_agrees(reset_wrapper, 1'b0);
+    checks++;
+    if (!agreed) begin
+      error($sformatf("program %0d: no run of the program agrees with the pins and registers",
+                      index));
+      void'(plan_program(words, reset_wrapper, (reset_wrapper < 0) ? 0 : 1 << 20, 1'b0));
+      foreach (plan_trace[i]) $display("  plan: %s", plan_trace[i]);
+      void'(plan_agrees(reset_wrapper, 1'b1));
+    end else $display("  %0d element runs agree with the pins and registers", plan_runs);
+
+    // The reset wrapper takes no further test op
+    if (reset_wrapper >= 0) begin
+      wrapper_read(reset_wrapper, REG_STATUS, word);
+      check(word[STATUS_BUSY] == 1'b0 && word[STATUS_HALTED] == 1'b0, $sformatf(
+            "reset wrapper %0d STATUS %08h at the end", reset_wrapper, word));
+    end
+  endtask
+
+  task automatic test_random_program();
+    int programs = 6;
+    void'($value$plusargs("PROGRAMS=%d", programs));
+    cycle_limit = cycle + longint'(programs) * 3_000_000;
+    for (int n = 0; n < programs && errors == 0; n++) run_random_program(n);
+    $display("AHB reads %0d, ERROR responses %0d, %0d served to macros under test", ahb_reads,
+             ahb_errors, ahb_served_locked);
+    check(worst_latency <= L_IDLE + 4, $sformatf(
+          "functional read latency %0d over L_idle + 4", worst_latency));
+    $display("TARGET dedicated_read_latency worst=%0d l_idle=%0d limit=%0d %s", worst_latency,
+             L_IDLE, L_IDLE + 4, (worst_latency <= L_IDLE + 4) ? "PASS" : "FAIL");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: halts with continue or abort at random points under traffic
+  // ---------------------------------------------------------------------------
+  // Each program runs twice with the same stuck cells and the same continue or
+  // abort for every halt of a wrapper: once quiet with the answer at once, and
+  // once under functional traffic with drawn delays and system commands while
+  // halted. The test ops, halts and results of each wrapper must be the same.
+  bit    halt_abort  [N_MACROS] [32];
+  bit    halt_aborted[N_MACROS];
+  string halt_trace  [N_MACROS] [$];
+  int    halt_count  [N_MACROS];
+
+  function automatic string op_text(zmb_flash_op op);
+    if (op.kind == FLASH_READ)
+      return $sformatf("read %05h margin %0d data %018h", op.addr, op.margin, op.data);
+    return $sformatf("%s %05h data %018h pulse %0d%s", kind_name(op.kind), op.addr,
+                     (op.kind == FLASH_PROGRAM || op.kind == FLASH_SOFT_PROGRAM) ? op.data : '0,
+                     op.pulse_cycles, op.aborted ? " aborted" : "");
+  endfunction
+
+  // A halted wrapper: its fail, then continue or abort as drawn
+  task automatic answer_halt(int wrapper, bit busy);
+    bit [31:0] word;
+    bit [31:0] data [3];
+    zmb_sys_item item;
+    int k = halt_count[wrapper]++;
+    if (busy) begin
+      item                     = new(N_MACROS);
+      item.wrapper_read_weight = 2;
+      item.load_ram_weight     = 1;
+      item.gap_max             = 30;
+      sys_random(item, $urandom_range(4), 1'b0, 1'b1);
+      repeat ($urandom_range(300)) @(negedge clk);
+    end
+    wrapper_read(wrapper, REG_STATUS, word);
+    check(word[STATUS_HALTED] && word[STATUS_BUSY] && !word[STATUS_FINISH], $sformatf(
+          "wrapper %0d halt %0d: STATUS %08h", wrapper, k, word));
+    halt_trace[wrapper].push_back($sformatf("halt %0d STATUS %08h", k, word));
+    wrapper_read(wrapper, REG_ERR_ADDR, word);
+    for (int i = 0; i < 3; i++) wrapper_read(wrapper, reg_addr_t'(REG_ERR_DATA0 + i), data[i]);
+    halt_trace[wrapper].push_back($sformatf("halt %0d ERR %08h %08h %08h %08h", k, word, data[2],
+                                            data[1], data[0]));
+    halt_aborted[wrapper] |= halt_abort[wrapper][k%32];
+    wrapper_control(wrapper, 1 << (halt_abort[wrapper][k%32] ? CONTROL_ABORT : CONTROL_CONTINUE));
+  endtask
+
+  task automatic run_halt_program(bit [31:0] words[$], bit busy, int first[N_MACROS]);
+    bit [31:0] status;
+    foreach (halt_count[m]) begin
+      halt_count[m]   = 0;
+      halt_aborted[m] = 1'b0;
+      halt_trace[m].delete();
+    end
+    load_program(words);
+    if (busy) begin
+      traffic_on = 1'b1;
+      fork
+        sector_traffic($urandom_range(30, 2));
+      join_none
+    end
+    sys_command(SYS_START, 0, 1, 32'd0);
+    for (int rounds = 0; rounds < 200; rounds++) begin
+      wait_done_or_halted(1_000_000);
+      if (done === 1'b1 || halted !== 1'b1) break;
+      sys_status(status);
+      for (int m = 0; m < N_MACROS; m++)
+        if (status[SYS_HALTED_SET+m]) answer_halt(m, busy);
+      if (busy) repeat ($urandom_range(20)) @(negedge clk);
+      sys_command(SYS_RESUME, 0, 0, 32'd0);
+    end
+    check(done === 1'b1, "halting program did not end done");
+    if (busy) begin
+      traffic_on = 1'b0;
+      wait fork;
+    end
+
+    // Results of every wrapper, log records popped in order
+    sys_status(status);
+    halt_trace[0].push_back($sformatf("system STATUS %08h o_fail %b", status, fail));
+    for (int m = 0; m < N_MACROS; m++) begin
+      bit [31:0] word;
+      int count;
+      bit failed_sweep_word = 1'b0;
+      bit after_program = 1'b0;
+      cells[m].close_pending();
+      for (int i = first[m]; i < cells[m].op_log.size(); i++) begin
+        zmb_flash_op op = cells[m].op_log[i];
+        bit sweep = op.kind == FLASH_READ && op.margin >= MARGIN_ERASE_VERIFY;
+        if (traffic_read(op)) continue;
+
+        // The sweep read issued behind a failing word is dropped, and a
+        // preempt can hold it off, so it is left out of the comparison
+        if (failed_sweep_word && sweep) begin
+          failed_sweep_word = 1'b0;
+          continue;
+        end
+        failed_sweep_word = sweep && op.data != ALL_ONES && !after_program;
+        after_program = op.kind == FLASH_PROGRAM || op.kind == FLASH_SOFT_PROGRAM;
+        halt_trace[m].push_back(op_text(op));
+      end
+      wrapper_read(m, REG_STATUS, word);
+      halt_trace[m].push_back($sformatf("STATUS %08h", word));
+      count = int'(word[STATUS_LOG_COUNT+:5]);
+      wrapper_read(m, REG_OVERFLOW, word);
+      halt_trace[m].push_back($sformatf("OVERFLOW %08h", word));
+      for (int h = 0; h < 16; h++) begin
+        wrapper_read(m, reg_addr_t'(REG_HIST_BASE + h), word);
+        if (word != 0) halt_trace[m].push_back($sformatf("HIST%0d %0d", h, word));
+      end
+      for (int r = 0; r < count; r++) begin
+        string text = "record";
+        for (int i = 0; i < 7; i++) begin
+          wrapper_read(m, reg_addr_t'(REG_LOG_ADDR + i), word);
+          text = {text, $sformatf(" %08h", word)};
+        end
+        halt_trace[m].push_back(text);
+        wrapper_control(m, 1 << CONTROL_LOG_POP);
+      end
+    end
+  endtask
+
+  task automatic test_random_halt();
+    int rounds = 3;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    cycle_limit = cycle + longint'(rounds) * 6_000_000;
+
+    for (int n = 0; n < rounds && errors == 0; n++) begin
+      bit       [31:0] words  [$];
+      addr_t           victims [N_MACROS] [$];
+      zmb_flash_fault  faults  [$];
+      int              owners  [$];
+      string           quiet   [N_MACROS] [$];
+      int              first   [N_MACROS];
+      bit       [71:0] sector3 [N_MACROS] [SECTOR_WORDS];
+      element_t        march   [$];
+      int              background = $urandom_range(7);
+      bit              invert = 1'($urandom_range(1));
+
+      // March of the round and its stuck cells
+      march.push_back(erase_element(1'b0, 8'h40));
+      march.push_back(element(1'($urandom_range(1)), 2, OP_READ1, OP_PROGRAM, 3'd0, background,
+                              invert, count_mode_e'($urandom_range(2)), 1'($urandom_range(1)),
+                              1'b0, 8'h41));
+      march.push_back(element(1'($urandom_range(1)), 2, OP_READ0, OP_READ0, 3'd0, background,
+                              invert, count_mode_e'($urandom_range(2)), 1'($urandom_range(1)),
+                              1'b0, 8'h42));
+      march.push_back(erase_element(1'b0, 8'h43));
+      march.push_back(element(1'($urandom_range(1)), 1, OP_READ1, 3'd0, 3'd0, 0, 1'b0,
+                              count_mode_e'($urandom_range(2)), 1'($urandom_range(1)), 1'b0,
+                              8'h44));
+      config_words(words, 'hF, 1'b1, RANGE_SECTORS, PROG_WIDTH, ERASE_WIDTH);
+      foreach (march[i]) add_element(words, march[i]);
+      words.push_back(ins_end());
+      for (int m = 0; m < N_MACROS; m++) begin
+        for (int k = 0; k < 32; k++) halt_abort[m][k] = $urandom_range(4) == 0;
+        for (int w = 0; w < SECTOR_WORDS; w++) sector3[m][w] = {$urandom(), $urandom(), $urandom()};
+        repeat ($urandom_range(2)) begin
+          zmb_flash_fault fault = new(FAULT_SA);
+          fault.victim_addr = addr_t'($urandom_range(RANGE_WORDS - 1));
+          fault.victim_bit  = $urandom_range(71);
+          fault.stuck_value = 1'($urandom_range(1));
+          faults.push_back(fault);
+          owners.push_back(m);
+          victims[m].push_back(fault.victim_addr);
+        end
+      end
+      $display("round %0d: %0d stuck cells, background %0d invert %b", n, faults.size(), background,
+               invert);
+      foreach (faults[i]) $display("  macro %0d: %s", owners[i], faults[i].to_string());
+
+      // Quiet run, then the busy run
+      for (int busy = 0; busy < 2; busy++) begin
+        prepare(1'b0);
+        for (int m = 0; m < N_MACROS; m++) begin
+          write_spare(m, 64'((1 << RANGE_SECTORS) - 1));
+          for (int w = 0; w < SECTOR_WORDS; w++)
+            cells[m].load_word(addr_t'(((SECTORS - 1) << OFFSET_BITS) | w), sector3[m][w]);
+          first[m] = cells[m].op_log.size();
+        end
+        foreach (faults[i]) cells[owners[i]].add_fault(faults[i]);
+        run_halt_program(words, 1'(busy), first);
+        if (!busy) foreach (quiet[m]) quiet[m] = halt_trace[m];
+      end
+
+      // Same ops and results with and without traffic
+      for (int m = 0; m < N_MACROS; m++) begin
+        int halts = 0;
+        check(halt_trace[m].size() == quiet[m].size(), $sformatf(
+              "round %0d wrapper %0d: %0d trace lines under traffic, %0d quiet", n, m,
+              halt_trace[m].size(), quiet[m].size()));
+        for (int i = 0; i < quiet[m].size(); i++) begin
+          if (i >= halt_trace[m].size()) break;
+          checks++;
+          if (halt_trace[m][i] != quiet[m][i]) begin
+            error($sformatf("round %0d wrapper %0d line %0d: '%s' under traffic, '%s' quiet", n,
+                            m, i, halt_trace[m][i], quiet[m][i]));
+            break;
+          end
+        end
+        for (int i = 0; i < quiet[m].size(); i++) halts += quiet[m][i].substr(0, 3) == "halt";
+        $display("  wrapper %0d: %0d trace lines, %0d halt lines", m, quiet[m].size(), halts);
+      end
+
+      // Only stuck cells fail, and a wrapper without one runs the March as predicted
+      for (int m = 0; m < N_MACROS; m++) begin
+        bit [31:0] word;
+        if (victims[m].size() == 0) begin
+          pin_op_t expected[$];
+          foreach (march[i]) predict_element(march[i], 0, RANGE_SECTORS, expected);
+          check_ops_filtered(m, first[m], expected);
+          wrapper_read(m, REG_OVERFLOW, word);
+          check(word == 0, $sformatf("fault-free wrapper %0d OVERFLOW %08h", m, word));
+        end
+        if (halt_aborted[m]) continue;
+        for (int i = 0; i < halt_trace[m].size(); i++) begin
+          string line = halt_trace[m][i];
+          addr_t addr;
+          if (line.substr(0, 5) == "record") begin
+            addr = addr_t'(line.substr(7, 14).atohex());
+            check(addr inside {victims[m]}, $sformatf("wrapper %0d: %s names a healthy word", m,
+                                                      line));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_ops_filtered(int macro, int first, pin_op_t expected[$]);
+    zmb_flash_op ops[$];
+    collect_test_ops(macro, first);
+    ops = seen_ops[macro];
+    check(ops.size() == expected.size(), $sformatf("macro %0d: %0d test ops, %0d predicted", macro,
+                                                   ops.size(), expected.size()));
+    foreach (ops[i]) begin
+      if (i >= expected.size()) break;
+      checks++;
+      if (!same_op(ops[i], expected[i])) begin
+        error($sformatf("macro %0d op %0d: %s, predicted %s at %05h", macro, i, ops[i].to_string(),
+                        kind_name(expected[i].kind), expected[i].addr));
+        break;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1488,6 +2234,8 @@ module tb_dedicated_top #(
       "spare_lock":        test_spare_lock();
       "ahb_traffic":       test_ahb_traffic();
       "system_port":       test_system_port();
+      "random_program":    test_random_program();
+      "random_halt":       test_random_halt();
       default:             error($sformatf("unknown test %s", test));
     endcase
 
