@@ -2166,6 +2166,10 @@ module tb_dedicated_top #(
         end
       end
     end
+    $display("AHB reads %0d, ERROR responses %0d, %0d served to macros under test", ahb_reads,
+             ahb_errors, ahb_served_locked);
+    check(worst_latency <= L_IDLE + 4, $sformatf(
+          "functional read latency %0d over L_idle + 4", worst_latency));
   endtask
 
   task automatic check_ops_filtered(int macro, int first, pin_op_t expected[$]);
