@@ -8,4 +8,5 @@ dv/tb/zmb_stim_pkg.sv
 dv/tb/zmb_tb_pkg.sv
 dv/tb/tb_shared_top.sv
 dv/tb/tb_read_latency_checks.sv
+dv/tb/tb_known_outputs.sv
 dv/tb/tb_shared_tacc.sv

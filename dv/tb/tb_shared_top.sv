@@ -2915,4 +2915,30 @@ module tb_shared_top #(
       .flash_busy      (flash_busy)
   );
 
+  // Outputs known outside reset
+  bind zmb_shared_top tb_known_outputs #(
+      .N_MACROS(N_MACROS),
+      .SHARED  (1'b1)
+  ) u_known_outputs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .apb_access      (i_psel && i_penable),
+      .apb_read        (!i_pwrite),
+      .prdata          (o_prdata),
+      .apb_lines       ({o_pready, o_pslverr, o_irq}),
+      .hreadyout       (o_hreadyout),
+      .hresp           (o_hresp),
+      .flash_addr      (o_flash_addr),
+      .flash_wdata     (o_flash_wdata),
+      .flash_read      (o_flash_read),
+      .flash_margin    (o_flash_margin),
+      .flash_prog      (o_flash_prog),
+      .flash_erase     (o_flash_erase),
+      .flash_erase_mass(o_flash_erase_mass),
+      .flash_suspend   (o_flash_suspend),
+      .system_lines    (5'd0),
+      .rsp_valid       (1'b0),
+      .response        (33'd0)
+  );
+
 endmodule

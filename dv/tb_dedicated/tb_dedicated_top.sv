@@ -165,6 +165,32 @@ module tb_dedicated_top #(
       .o_finish     (o_finish)
   );
 
+  // Outputs known outside reset
+  bind zmb_dedicated_top tb_known_outputs #(
+      .N_MACROS(N_MACROS),
+      .SHARED  (1'b0)
+  ) u_known_outputs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .apb_access      (1'b0),
+      .apb_read        (1'b0),
+      .prdata          (32'd0),
+      .apb_lines       (3'd0),
+      .hreadyout       (o_hreadyout),
+      .hresp           (o_hresp),
+      .flash_addr      (o_flash_addr),
+      .flash_wdata     (o_flash_wdata),
+      .flash_read      (o_flash_read),
+      .flash_margin    (o_flash_margin),
+      .flash_prog      (o_flash_prog),
+      .flash_erase     (o_flash_erase),
+      .flash_erase_mass(o_flash_erase_mass),
+      .flash_suspend   (o_flash_suspend),
+      .system_lines    ({o_sys_ready, o_sys_rsp_valid, o_done, o_fail, o_halted}),
+      .rsp_valid       (o_sys_rsp_valid),
+      .response        ({o_sys_rsp_error, o_sys_rdata})
+  );
+
   // ---------------------------------------------------------------------------
   // Shared state
   // ---------------------------------------------------------------------------
