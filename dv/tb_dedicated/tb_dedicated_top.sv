@@ -1974,7 +1974,8 @@ module tb_dedicated_top #(
   // abort for every halt of a wrapper: once quiet with the answer at once, and
   // once under functional traffic with drawn delays and system commands while
   // halted. The test ops, halts and results of each wrapper must be the same.
-  bit    halt_abort  [N_MACROS] [32];
+  // A halt is answered with continue, abort, or a link reset of the wrapper.
+  int    halt_answer [N_MACROS] [32];
   bit    halt_aborted[N_MACROS];
   string halt_trace  [N_MACROS] [$];
   int    halt_count  [N_MACROS];
@@ -1987,7 +1988,7 @@ module tb_dedicated_top #(
                      op.pulse_cycles, op.aborted ? " aborted" : "");
   endfunction
 
-  // A halted wrapper: its fail, then continue or abort as drawn
+  // A halted wrapper: its fail, then the drawn answer
   task automatic answer_halt(int wrapper, bit busy);
     bit [31:0] word;
     bit [31:0] data [3];
@@ -2009,8 +2010,15 @@ module tb_dedicated_top #(
     for (int i = 0; i < 3; i++) wrapper_read(wrapper, reg_addr_t'(REG_ERR_DATA0 + i), data[i]);
     halt_trace[wrapper].push_back($sformatf("halt %0d ERR %08h %08h %08h %08h", k, word, data[2],
                                             data[1], data[0]));
-    halt_aborted[wrapper] |= halt_abort[wrapper][k%32];
-    wrapper_control(wrapper, 1 << (halt_abort[wrapper][k%32] ? CONTROL_ABORT : CONTROL_CONTINUE));
+    halt_aborted[wrapper] |= halt_answer[wrapper][k%32] != 0;
+    if (busy && halt_answer[wrapper][k%32] != 0)
+      $display("  wrapper %0d halt %0d answered with %s", wrapper, k,
+               (halt_answer[wrapper][k%32] == 1) ? "abort" : "a link reset");
+    case (halt_answer[wrapper][k%32])
+      0:       wrapper_control(wrapper, 1 << CONTROL_CONTINUE);
+      1:       wrapper_control(wrapper, 1 << CONTROL_ABORT);
+      default: sys_command(SYS_LINK_RESET, wrapper, 0, 32'd0);
+    endcase
   endtask
 
   task automatic run_halt_program(bit [31:0] words[$], bit busy, int first[N_MACROS]);
@@ -2121,7 +2129,10 @@ module tb_dedicated_top #(
       foreach (march[i]) add_element(words, march[i]);
       words.push_back(ins_end());
       for (int m = 0; m < N_MACROS; m++) begin
-        for (int k = 0; k < 32; k++) halt_abort[m][k] = $urandom_range(4) == 0;
+        for (int k = 0; k < 32; k++) begin
+          int pick = $urandom_range(19);
+          halt_answer[m][k] = (pick < 14) ? 0 : (pick < 18) ? 1 : 2;
+        end
         for (int w = 0; w < SECTOR_WORDS; w++) sector3[m][w] = {$urandom(), $urandom(), $urandom()};
         repeat ($urandom_range(2)) begin
           zmb_flash_fault fault = new(FAULT_SA);
