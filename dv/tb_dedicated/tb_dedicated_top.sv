@@ -1492,6 +1492,9 @@ module tb_dedicated_top #(
   bit        plan_fail;
   int        plan_runs;
   string     plan_trace    [$];
+  int        plan_codes    [16];
+  int        plan_branches [2];
+  bit        plan_illegal;
 
   // Seen at the end of a run
   zmb_flash_op seen_ops      [N_MACROS] [$];
@@ -1656,9 +1659,12 @@ module tb_dedicated_top #(
     int             counter = 0;
     bit             last_error = 1'b0;
 
-    plan_fail = 1'b0;
-    plan_runs = 0;
+    plan_fail     = 1'b0;
+    plan_runs     = 0;
+    plan_illegal  = 1'b0;
+    plan_branches = '{0, 0};
     plan_trace.delete();
+    foreach (plan_codes[i]) plan_codes[i] = 0;
     for (int w = 0; w < N_MACROS; w++) begin
       plan_ops[w].delete();
       plan_fails[w]    = 0;
@@ -1726,6 +1732,7 @@ module tb_dedicated_top #(
               plan_programs[w] += programs * RANGE_WORDS;
               error = fails != 0;
             end
+            plan_codes[code]++;
             plan_ran[w]   = 1'b1;
             plan_last[w]  = e;
             plan_code[w]  = code;
@@ -1748,9 +1755,13 @@ module tb_dedicated_top #(
           end else pc++;
         end
         OPC_JUMP: pc = int'(word[5:0]);
-        OPC_BRANCH_FAIL: pc = last_error ? int'(word[5:0]) : pc + 1;
+        OPC_BRANCH_FAIL: begin
+          plan_branches[last_error]++;
+          pc = last_error ? int'(word[5:0]) : pc + 1;
+        end
         default: begin
-          plan_fail = 1'b1;
+          plan_fail    = 1'b1;
+          plan_illegal = 1'b1;
           return 1'b1;
         end
       endcase
@@ -1944,7 +1955,13 @@ module tb_dedicated_top #(
       void'(plan_program(words, reset_wrapper, (reset_wrapper < 0) ? 0 : 1 << 20, 1'b0));
       foreach (plan_trace[i]) $display("  plan: %s", plan_trace[i]);
       void'(plan_agrees(reset_wrapper, 1'b1));
-    end else $display("  %0d element runs agree with the pins and registers", plan_runs);
+    end else begin
+      $display("  %0d element runs agree with the pins and registers", plan_runs);
+      $display("  end codes 0..7: %0d %0d %0d %0d %0d %0d %0d %0d, branches taken %0d, not taken %0d%s",
+               plan_codes[0], plan_codes[1], plan_codes[2], plan_codes[3], plan_codes[4],
+               plan_codes[5], plan_codes[6], plan_codes[7], plan_branches[1], plan_branches[0],
+               plan_illegal ? ", ended on an illegal word" : "");
+    end
 
     // The reset wrapper takes no further test op
     if (reset_wrapper >= 0) begin
