@@ -2244,6 +2244,84 @@ module tb_dedicated_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: START of the ROM program from the halted state
+  // ---------------------------------------------------------------------------
+  // A RAM program in halt mode halts on wrapper 2 while the other wrappers are
+  // still in its second element, or with +IDLE once they have finished it. The
+  // ROM program started from there sets continue mode on every present wrapper
+  // and erases before its first read, so the healthy macros 0, 1 and 3 neither
+  // halt nor log a fail. Wrapper 2 stays locked and in halt mode, and each of
+  // its halts is answered with abort.
+  task automatic test_start_from_halted();
+    bit [31:0] words[$];
+    bit [31:0] word;
+    bit [31:0] status;
+    int        resumes = 0;
+    bit        idle = $test$plusargs("IDLE");
+
+    cycle_limit = cycle + 4_000_000;
+    prepare(1'b0);
+    config_words(words, 'hF, 1'b1, SECTORS, PROG_WIDTH, ERASE_WIDTH);
+    add_element(words, erase_element(1'b0, 5));
+    add_element(words, element(1'b0, 3, OP_READ1, OP_PROGRAM, OP_READ0, 1, 1'b0, COUNT_BINARY,
+                               1'b0, 1'b0, 6));
+    words.push_back(ins_end());
+    load_program(words);
+    sys_command(SYS_START, 0, 1, 32'd0);
+
+    // Word 4 of macro 2 reads programmed once the erase element is over
+    while (flash_prog[2] !== 1'b1) @(posedge clk);
+    cells[2].load_word(addr_t'(4), '0);
+    wait_done_or_halted(200_000);
+    sys_status(status);
+    check(halted === 1'b1 && status[SYS_HALTED_SET+:4] == 4'b0100, $sformatf(
+          "RAM program: system STATUS %08h, expected a halt of wrapper 2", status));
+    for (int m = 0; m < N_MACROS; m++) begin
+      wrapper_read(m, REG_STATUS, word);
+      $display("wrapper %0d STATUS %08h at the halt", m, word);
+    end
+
+    if (idle)
+      for (int m = 0; m < N_MACROS; m++)
+        if (m != 2) begin
+          do wrapper_read(m, REG_STATUS, word); while (!word[STATUS_FINISH]);
+        end
+    sys_command(SYS_START, 0, 0, 32'd0);
+    $display("cycle %0d: ROM program started from the halted state", cycle);
+    forever begin
+      wait_done_or_halted(3_000_000);
+      if (done === 1'b1 || halted !== 1'b1) break;
+      sys_status(status);
+      if (status[SYS_HALTED_SET+:4] & 4'b1011) begin
+        error($sformatf("system STATUS %08h: a healthy wrapper halted in the ROM program", status));
+        for (int m = 0; m < N_MACROS; m++) begin
+          wrapper_read(m, REG_STATUS, word);
+          $display("  wrapper %0d STATUS %08h", m, word);
+          wrapper_read(m, REG_ERR_ADDR, word);
+          $display("  wrapper %0d ERR_ADDR %08h", m, word);
+        end
+        return;
+      end
+      wrapper_control(2, 1 << CONTROL_ABORT);
+      sys_command(SYS_RESUME, 0, 0, 32'd0);
+      resumes++;
+      check(resumes < 200, "wrapper 2 halted 200 times");
+      if (resumes >= 200) return;
+    end
+    check(done === 1'b1, "ROM program started from the halted state did not end");
+    $display("ROM program done after %0d aborts of wrapper 2", resumes);
+    for (int m = 0; m < N_MACROS; m++) begin
+      bit [31:0] overflow;
+      if (m == 2) continue;
+      wrapper_read(m, REG_STATUS, word);
+      wrapper_read(m, REG_OVERFLOW, overflow);
+      check(word[STATUS_LOG_COUNT+:5] == 0 && overflow[23:0] == 0 && !word[STATUS_ERROR],
+            $sformatf("healthy wrapper %0d after the ROM program: STATUS %08h OVERFLOW %08h", m,
+                      word, overflow));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2294,6 +2372,7 @@ module tb_dedicated_top #(
       "system_port":       test_system_port();
       "random_program":    test_random_program();
       "random_halt":       test_random_halt();
+      "start_from_halted": test_start_from_halted();
       default:             error($sformatf("unknown test %s", test));
     endcase
 
