@@ -9,4 +9,5 @@ dv/tb/zmb_tb_pkg.sv
 dv/tb/tb_shared_top.sv
 dv/tb/tb_read_latency_checks.sv
 dv/tb/tb_read_latency_bind.sv
+dv/tb/tb_known_outputs.sv
 dv/tb/tb_shared_tacc.sv
