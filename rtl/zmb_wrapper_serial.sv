@@ -205,6 +205,24 @@ module zmb_wrapper_serial
     end
   end
 
+  // A data update that follows a refused SELECT is dropped. The wrapper may
+  // unlock between the two, and the data would then land on the register
+  // selected before the lock, CONTROL for example.
+  logic select_refused;
+  logic select_valid_r;
+
+  assign select_refused = wir_update && opcode == OPCODE_SELECT && locked;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      select_valid_r <= 1'b1;
+    end else if (select_load) begin
+      select_valid_r <= 1'b1;
+    end else if (select_refused) begin
+      select_valid_r <= 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Parallel port
   // ---------------------------------------------------------------------------
@@ -216,7 +234,7 @@ module zmb_wrapper_serial
   logic      reg_refused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign reg_write = update && path != PATH_WIR;
+  assign reg_write = update && (path == PATH_CONTROL || (path == PATH_DATA && select_valid_r));
 
   always_comb begin
     reg_addr  = select_addr_r;
@@ -331,5 +349,14 @@ module zmb_wrapper_serial
   one_parallel_access :
   assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0({capture, reg_write, wir_write}))
   else $error("more than one parallel port access in a cycle");
+
+  refused_select_blocks_data :
+  assert property (@(posedge i_clk) disable iff (!rst_n) select_refused |=> !select_valid_r)
+  else $error("SELECT refused while locked left the data path open");
+
+  data_write_after_accepted_select :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    reg_write && path == PATH_DATA |-> select_valid_r)
+  else $error("data update written after a refused SELECT");
 
 endmodule

@@ -71,6 +71,7 @@ module tb_controller_links #(
   logic [       31:0] register_word [  N_LINKS] [        64];
   logic               refused       [  N_LINKS];
   logic [        5:0] select_addr   [  N_LINKS];
+  logic               select_valid  [  N_LINKS];
   logic [        5:0] read_addr     [  N_LINKS];
   int                 phase         [  N_LINKS];
   int                 timer         [  N_LINKS];
@@ -101,6 +102,7 @@ module tb_controller_links #(
     o_locked[k] <= 1'b0;
     refused[k]     = 1'b0;
     select_addr[k] = 6'h00;
+    select_valid[k] = 1'b1;
     read_addr[k]   = 6'h11;
     phase[k]       = PHASE_IDLE;
     timer[k]       = 0;
@@ -123,8 +125,10 @@ module tb_controller_links #(
           KIND_WIR_UPDATE: begin
             if (o_locked[k]) begin
               refused[k] = 1'b1;
+              if (data_r[35:32] == 4'd2) select_valid[k] = 1'b0;
             end else if (data_r[35:32] == 4'd2) begin
-              select_addr[k] = data_r[5:0];
+              select_addr[k]  = data_r[5:0];
+              select_valid[k] = 1'b1;
             end else if (data_r[35:32] == 4'd1) begin
               register_word[k][6'h0C] = data_r[31:0];
               o_locked[k] <= 1'b1;
@@ -139,7 +143,8 @@ module tb_controller_links #(
             end
           end
           KIND_DATA_WRITE: begin
-            if (select_addr[k] <= 6'h08) begin
+            // a refused SELECT drops the data that follows it
+            if (select_valid[k] && select_addr[k] <= 6'h08) begin
               if (o_locked[k]) refused[k] = 1'b1;
               else register_word[k][select_addr[k]] = data_r[31:0];
             end

@@ -554,6 +554,13 @@ module tb_wrapper_serial;
     control_capture(0, value);
     expect_value("refused cleared", value, status_word(0, 0, 0, 1, 0, 0, END_OK, 0));
 
+    // Configuration write on the SELECT taken before the lock
+    link_request(KIND_DATA_WRITE, 4'b0001, 36'd1, value);
+    data_read(0, value);
+    expect_value("SIZE after a write while locked", value, SECTORS);
+    check_control(0, REG_STATUS, status_word(0, 0, 0, 1, 1, 0, END_OK, 0));
+    control_write(4'b0001, 6'b10_0000, REG_STATUS);
+
     // SELECT is refused as well, so the data path stays on SIZE
     select_register(4'b0001, REG_PROG_WIDTH);
     data_read(0, value);
@@ -561,18 +568,28 @@ module tb_wrapper_serial;
     check_control(0, REG_STATUS, status_word(0, 0, 0, 1, 1, 0, END_OK, 0));
     control_write(4'b0001, 6'b10_0000, REG_STATUS);
 
-    // Configuration write while locked
+    // Configuration write after the refused SELECT, dropped without a refusal
     link_request(KIND_DATA_WRITE, 4'b0001, 36'd1, value);
     data_read(0, value);
     expect_value("SIZE after refused write", value, SECTORS);
-    check_control(0, REG_STATUS, status_word(0, 0, 0, 1, 1, 0, END_OK, 0));
+    check_control(0, REG_STATUS, status_word(0, 0, 0, 1, 0, 0, END_OK, 0));
     wir_read(0, value);
     expect_value("WIR still the running element", value, element);
 
     control_write(4'b0001, 6'b00_0010, REG_STATUS);
     wait_end(4'b0001);
     expect_value("error after abort", error[0], 0);
-    check_control(0, REG_STATUS, status_word(1, 0, 0, 0, 1, 1, END_ABORTED, 0));
+    check_control(0, REG_STATUS, status_word(1, 0, 0, 0, 0, 1, END_ABORTED, 0));
+
+    // Unlocked, the data path stays closed until a SELECT is taken
+    link_request(KIND_DATA_WRITE, 4'b0001, 36'd1, value);
+    data_read(0, value);
+    expect_value("SIZE after a write behind the refused SELECT", value, SECTORS);
+    check_control(0, REG_STATUS, status_word(1, 0, 0, 0, 0, 1, END_ABORTED, 0));
+    write_register(4'b0001, REG_SIZE, 2);
+    data_read(0, value);
+    expect_value("SIZE after a SELECT taken unlocked", value, 2);
+    write_register(4'b0001, REG_SIZE, SECTORS);
 
     // Unlocked again: the update is taken
     start_element(4'b0001, other);
