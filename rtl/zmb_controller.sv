@@ -201,7 +201,7 @@ module zmb_controller
       CMD_LOAD_RAM:        sys_refused = prog_running | (prog_state_r == PROG_HALTED);
       CMD_WRITE_SPARE:     sys_refused = ~wrapper_present | wrapper_locked;
       CMD_READ_SPARE:      sys_refused = 1'b0;
-      CMD_START:           sys_refused = prog_running;
+      CMD_START:           sys_refused = prog_running | (|(PRESENT & i_locked));
       CMD_RESUME:          sys_refused = prog_state_r != PROG_HALTED;
       CMD_WRAPPER_READ:    sys_refused = ~wrapper_present | prog_running;
       CMD_WRAPPER_WRITE:   sys_refused = ~wrapper_present | prog_running;
@@ -781,5 +781,11 @@ module zmb_controller
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_link_req_valid && o_link_req_kind == LINK_DATA_WRITE |-> (o_link_req_mask & i_locked) == '0)
   else $error("register data sent to a locked wrapper");
+
+  // The running states cover the element window before the lock lines rise
+  start_with_wrappers_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sys_start |-> !prog_running && (PRESENT & i_locked) == '0)
+  else $error("START accepted while a wrapper is locked");
 
 endmodule

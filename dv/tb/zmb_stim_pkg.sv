@@ -968,13 +968,14 @@ package zmb_stim_pkg;
       wdata = $urandom();
     endfunction
 
-    // Expected refusal in the given controller state
-    function bit refused(bit running, bit halted, bit wrapper_locked);
+    // Expected refusal in the given controller state. START also looks at the
+    // lock of every wrapper, wrapper_locked at the one addressed.
+    function bit refused(bit running, bit halted, bit wrapper_locked, bit any_locked = 1'b0);
       case (kind)
         SYS_ITEM_RESERVED:       return 1;
         SYS_ITEM_RESUME:         return !halted;
         SYS_ITEM_LOAD_RAM:       return running || halted;
-        SYS_ITEM_START:          return running;
+        SYS_ITEM_START:          return running || any_locked;
         SYS_ITEM_WRAPPER_READ:   return running;
         SYS_ITEM_WRAPPER_ACCESS: return running;
         SYS_ITEM_SPARE_LOCKED:   return wrapper_locked;

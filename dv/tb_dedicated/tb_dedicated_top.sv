@@ -173,6 +173,7 @@ module tb_dedicated_top #(
   int                    errors;
   int                    checks;
   int                    sys_accepted;
+  longint unsigned       sys_accept_cycle;
   int                    sys_responses;
   int                    worst_latency;
   int                    ahb_reads;
@@ -212,7 +213,10 @@ module tb_dedicated_top #(
   always @(posedge clk) begin
     if (reset_seen === 1'b1) begin
       if (!rst_n && sys_ready === 1'b1) error("system port ready while i_rst_n is low");
-      if (sys_valid && sys_ready && rst_n) sys_accepted++;
+      if (sys_valid && sys_ready && rst_n) begin
+        sys_accepted++;
+        sys_accept_cycle = cycle;
+      end
       if (sys_rsp_valid === 1'b1) begin
         sys_responses++;
         if (sys_responses > sys_accepted) error("system port response without a command");
@@ -296,6 +300,40 @@ module tb_dedicated_top #(
     bit [31:0] rdata;
     sys_access(cmd, wrapper, addr, wdata, rsp_error, rdata);
     check(rsp_error, {what, ": no error response"});
+  endtask
+
+  // START held valid at every edge until one is accepted. Each response must
+  // follow the lock lines of the wrappers at its edge.
+  task automatic start_when_unlocked(int source, output int refusals);
+    bit [N_MACROS-1:0] locked_at_edge;
+    bit                ready_at_edge;
+    longint unsigned   limit = cycle + 200_000;
+    refusals = 0;
+    @(negedge clk);
+    sys_valid   = 1'b1;
+    sys_cmd     = SYS_START;
+    sys_wrapper = 2'd0;
+    sys_addr    = 8'(source);
+    sys_wdata   = 32'd0;
+    forever begin
+      locked_at_edge = u_dut.locked;
+      ready_at_edge  = sys_ready === 1'b1;
+      @(negedge clk);
+      if (ready_at_edge) begin
+        check(sys_rsp_valid === 1'b1, "no response to START");
+        check(sys_rsp_error === (|locked_at_edge), $sformatf(
+              "START error response %b with lock lines %04b at its edge", sys_rsp_error,
+              locked_at_edge));
+        if (sys_rsp_error !== 1'b1) break;
+        refusals++;
+      end
+      if (cycle > limit) begin
+        error("START never accepted");
+        break;
+      end
+    end
+    sys_valid = 1'b0;
+    @(negedge clk);
   endtask
 
   task automatic sys_status(output bit [31:0] status);
@@ -700,15 +738,19 @@ module tb_dedicated_top #(
     end
   endtask
 
-  // A wrapper halted with CONTROL as its selected register stays halted, with
-  // its log, through the register writes of a ROM program started from HALTED
+  // A wrapper halted with CONTROL as its selected register keeps its halt,
+  // log and settings, because START ROM is refused while it is locked. Once
+  // it is aborted and unlocked, START ROM runs at the nominal settings.
   task automatic test_rom_nominal_locked();
     bit       [31:0] words      [$];
     bit       [31:0] word;
+    bit              rsp_error;
     element_t        read_zeros;
     int              other_values[5] = '{8, 4, 4, 1, 'h111};
+    int              first_op    [N_MACROS];
+    int              refusals;
 
-    cycle_limit = cycle + 1_000_000;
+    cycle_limit = cycle + 5_000_000;
     prepare(1'b0);
 
     // read-0 of D0 on the erased macro fails at its first word
@@ -730,27 +772,41 @@ module tb_dedicated_top #(
     check(word[STATUS_HALTED] && word[STATUS_BUSY] && word[STATUS_LOG_COUNT+:5] == 1 &&
           !word[STATUS_REFUSED], $sformatf("wrapper 0: STATUS %08h when halted", word));
 
-    // the ROM program's writes and its first element meet the locked wrapper
-    sys_command(SYS_START, 0, 0, 32'd0);
-    wait_done_or_halted(10_000);
-    check(halted === 1'b1, "ROM program did not halt on the halted wrapper");
+    // START ROM is refused, and no write of the ROM program reaches wrapper 0
+    sys_access(SYS_START, 0, 0, 32'd0, rsp_error, word);
+    check(rsp_error, "START ROM accepted while wrapper 0 is halted");
+    repeat (100) @(negedge clk);
+    check(halted === 1'b1 && done !== 1'b1, "controller left HALTED by a refused START");
     wrapper_read(0, REG_STATUS, word);
-    check(word[STATUS_HALTED] && word[STATUS_BUSY] && word[STATUS_REFUSED] &&
+    check(word[STATUS_HALTED] && word[STATUS_BUSY] && !word[STATUS_REFUSED] &&
           !word[STATUS_ABORTED] && word[STATUS_LOG_COUNT+:5] == 1, $sformatf(
-          "wrapper 0: STATUS %08h after the ROM program's writes", word));
+          "wrapper 0: STATUS %08h after the refused START", word));
     wrapper_read(0, REG_ELEMENT, word);
     check(word == 32'(read_zeros), $sformatf("wrapper 0: ELEMENT %08h", word));
     wrapper_read(0, REG_LOG_ADDR, word);
     check(word == err_word(17'h0, 0, 0, FAIL_READ, 0), $sformatf("wrapper 0: LOG_ADDR %08h", word));
     check_settings(0, other_values, "locked");
 
-    // abort the halted wrapper and end the ROM run by reset
+    // abort the halted wrapper, then START ROM once it is unlocked
     wrapper_control(0, 1 << CONTROL_ABORT);
-    repeat (10) @(negedge clk);
+    foreach (cells[m]) begin
+      cells[m].set_widths(PROG_WIDTH_RESET, SOFT_WIDTH_RESET,
+                          ERASE_WIDTH_RESET * (ERASE_PRESCALE_RESET + 1));
+      first_op[m] = cells[m].op_log.size();
+    end
+    start_when_unlocked(0, refusals);
+    $display("START ROM refused %0d times after the abort", refusals);
+    wait_done_or_halted(4_000_000);
+    check(done === 1'b1 && halted === 1'b0 && fail === 1'b0,
+          "ROM program after the abort did not end done and clean");
+    // the ROM program adds no record to the one of the read-0 halt
     wrapper_read(0, REG_STATUS, word);
-    check(word[STATUS_FINISH] && word[STATUS_ABORTED] && !word[STATUS_BUSY], $sformatf(
-          "wrapper 0: STATUS %08h after abort", word));
-    reset_dut();
+    check(word[STATUS_END_CODE+:4] == END_OK && word[STATUS_LOG_COUNT+:5] == 1, $sformatf(
+          "wrapper 0: STATUS %08h after the ROM program", word));
+    wrapper_read(0, REG_LOG_ADDR, word);
+    check(word == err_word(17'h0, 0, 0, FAIL_READ, 0), $sformatf(
+          "wrapper 0: LOG_ADDR %08h after the ROM program", word));
+    check_rom_pulses(first_op);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -880,7 +936,7 @@ module tb_dedicated_top #(
         error("system command: randomize() failed");
         return;
       end
-      expected = item.refused(running, halted, 1'b0);
+      expected = item.refused(running, halted, 1'b0, |u_dut.locked);
       sys_access(item.cmd, int'(item.wrapper), int'(item.addr), item.wdata, rsp_error, rdata);
       check(rsp_error == expected, $sformatf(
             "%s: error response %0d, expected %0d", item.sprint(), rsp_error, expected));
@@ -2039,7 +2095,9 @@ module tb_dedicated_top #(
 
   // One run. After `delay` cycles in HALTED the write is sent: a system
   // WRAPPER_WRITE of PROG_WIDTH with the log clear bit of CONTROL set, or
-  // START ROM, whose MAX_PULSES value 0x488 has that bit set too.
+  // START ROM, whose MAX_PULSES value 0x488 has that bit set too. START ROM
+  // is refused while a wrapper is locked, so its offset is that of the
+  // edge that refused it.
   task automatic unlock_run(bit rom, int delay, output longint unsigned select_offset,
                             output longint unsigned unlock_offset);
     longint unsigned halt_edge;
@@ -2059,8 +2117,8 @@ module tb_dedicated_top #(
 
     if (rom) begin
       sys_access(SYS_START, 0, 0, 32'd0, rsp_error, word);
-      check(!rsp_error, "START ROM from HALTED refused");
-      wait_done_or_halted(10_000);
+      check(rsp_error, "START ROM from HALTED accepted while wrappers 0 and 1 are locked");
+      watch_select_edge = sys_accept_cycle;
     end else begin
       sys_command(SYS_WRAPPER_WRITE, RUNNING_WRAPPER, int'(REG_PROG_WIDTH),
                   32'(1 << CONTROL_LOG_CLEAR));
@@ -2072,8 +2130,8 @@ module tb_dedicated_top #(
     check(halted === 1'b1, $sformatf("%s: controller left HALTED", path));
     select_offset = watch_select_edge - halt_edge;
     unlock_offset = watch_unlock_edge - halt_edge;
-    $display("%s, delay %0d: SELECT update at halt + %0d, unlock at halt + %0d", path, delay,
-             select_offset, unlock_offset);
+    $display("%s, delay %0d: %s at halt + %0d, unlock at halt + %0d", path, delay,
+             rom ? "refusing edge" : "SELECT update", select_offset, unlock_offset);
 
     // every read of wrapper 1 failed once, the locked wrapper kept its log
     wrapper_read(RUNNING_WRAPPER, REG_STATUS, status);
@@ -2081,7 +2139,10 @@ module tb_dedicated_top #(
     check(status[STATUS_LOG_COUNT+:5] == 16 && overflow[23:0] == RUNNING_READS - 16, $sformatf(
           "%s, delay %0d: wrapper 1 holds %0d records and %0d counted, expected 16 and %0d",
           path, delay, status[STATUS_LOG_COUNT+:5], overflow[23:0], RUNNING_READS - 16));
-    check(status[STATUS_REFUSED], $sformatf("%s: SELECT to the locked wrapper not refused", path));
+    if (rom)
+      check(!status[STATUS_REFUSED], "refused START ROM: a SELECT reached the locked wrapper");
+    else
+      check(status[STATUS_REFUSED], "WRAPPER_WRITE: SELECT to the locked wrapper not refused");
     if (!rom) begin
       wrapper_read(RUNNING_WRAPPER, REG_PROG_WIDTH, word);
       check(word == 32'(PROG_WIDTH_RESET), $sformatf(
@@ -2092,7 +2153,8 @@ module tb_dedicated_top #(
 
   // The first run places the SELECT update and the unlock. The second moves
   // the write so that the wrapper refuses the SELECT and unlocks at the next
-  // edge, before the data update.
+  // edge, before the data update. START ROM is placed the same way, so that
+  // the edge refusing it is the last one before the unlock.
   task automatic test_unlock_between_select_and_data();
     longint unsigned select_offset;
     longint unsigned unlock_offset;
@@ -2111,20 +2173,55 @@ module tb_dedicated_top #(
   endtask
 
   // START ROM from HALTED while wrapper 1 still runs an element of the RAM
-  // program with a program pulse of 600 cycles. The ROM run pulses at nominal
-  // widths on every macro and runs each of its elements there.
+  // program with a program pulse of 600 cycles. START is refused until
+  // wrapper 1 has finished, and the ROM run then pulses at nominal widths on
+  // every macro and runs each of its elements there.
   localparam int LEFTOVER_PROG_WIDTH = 600;
+
+  task automatic check_rom_pulses(int first_op[N_MACROS]);
+    int programs;
+    int erases;
+    int mass_erases;
+    int long_pulses;
+    for (int m = 0; m < N_MACROS; m++) begin
+      check_settings(m, NOMINAL_VALUE, "after the ROM program");
+      programs    = 0;
+      erases      = 0;
+      mass_erases = 0;
+      long_pulses = 0;
+      for (int i = first_op[m]; i < cells[m].op_log.size(); i++) begin
+        zmb_flash_op op = cells[m].op_log[i];
+        case (op.kind)
+          FLASH_PROGRAM: begin
+            programs++;
+            if (op.pulse_cycles != NOMINAL_PROGRAM_CYCLES) long_pulses++;
+          end
+          FLASH_ERASE:      erases++;
+          FLASH_MASS_ERASE: mass_erases++;
+          default:          ;
+        endcase
+      end
+      $display("macro %0d: %0d program pulses (%0d not of %0d cycles), %0d sector and %0d mass erases",
+               m, programs, long_pulses, NOMINAL_PROGRAM_CYCLES, erases, mass_erases);
+      check(long_pulses == 0, $sformatf(
+            "macro %0d: %0d program pulses of the ROM run not at the nominal width", m, long_pulses));
+      check(programs == ROM_PROGRAM_PULSES && erases == ROM_SECTOR_ERASES &&
+            mass_erases == ROM_MASS_ERASES, $sformatf(
+            "macro %0d: %0d program, %0d sector erase and %0d mass erase pulses, expected %0d, %0d and %0d",
+            m, programs, erases, mass_erases, ROM_PROGRAM_PULSES, ROM_SECTOR_ERASES,
+            ROM_MASS_ERASES));
+    end
+  endtask
 
   task automatic test_rom_after_running_wrapper();
     bit             [31:0] words[$];
     bit             [31:0] status;
+    bit             [31:0] word;
+    bit                    rsp_error;
     zmb_flash_fault        fault;
     element_t              reads_erased;
     int                    first_op  [N_MACROS];
-    int                    programs;
-    int                    erases;
-    int                    mass_erases;
-    int                    long_pulses;
+    int                    refusals;
 
     cycle_limit = cycle + 5_000_000;
     prepare(1'b1);
@@ -2163,44 +2260,25 @@ module tb_dedicated_top #(
     check(halted === 1'b1 && u_dut.locked[RUNNING_WRAPPER] === 1'b1,
           "wrapper 0 halted with wrapper 1 still running");
 
-    // drop the halted wrapper and start the ROM
+    // drop the halted wrapper, START ROM is refused while wrapper 1 runs
     sys_command(SYS_LINK_RESET, 0, 0, 32'd0);
     cells[0].clear_faults();
     foreach (cells[m]) first_op[m] = cells[m].op_log.size();
-    sys_command(SYS_START, 0, 0, 32'd0);
+    sys_access(SYS_START, 0, 0, 32'd0, rsp_error, word);
+    check(rsp_error, "START ROM accepted while wrapper 1 runs");
+    check(halted === 1'b1 && u_dut.locked[RUNNING_WRAPPER] === 1'b1,
+          "wrapper 1 no longer running at the refused START");
+
+    // START ROM at every edge until wrapper 1 has finished
+    start_when_unlocked(0, refusals);
+    check(refusals > 0, "START ROM accepted at once while wrapper 1 ran");
+    $display("START ROM refused %0d times until wrapper 1 finished", refusals);
     wait_done_or_halted(4_000_000);
     check(done === 1'b1 && halted === 1'b0, "ROM program did not end done");
     sys_status(status);
-    $display("ROM run after START from HALTED: system STATUS %08h, o_fail %b", status, fail);
-
-    for (int m = 0; m < N_MACROS; m++) begin
-      check_settings(m, NOMINAL_VALUE, "after the ROM program");
-      programs    = 0;
-      erases      = 0;
-      mass_erases = 0;
-      long_pulses = 0;
-      for (int i = first_op[m]; i < cells[m].op_log.size(); i++) begin
-        zmb_flash_op op = cells[m].op_log[i];
-        case (op.kind)
-          FLASH_PROGRAM: begin
-            programs++;
-            if (op.pulse_cycles != NOMINAL_PROGRAM_CYCLES) long_pulses++;
-          end
-          FLASH_ERASE:      erases++;
-          FLASH_MASS_ERASE: mass_erases++;
-          default:          ;
-        endcase
-      end
-      $display("macro %0d: %0d program pulses (%0d not of %0d cycles), %0d sector and %0d mass erases",
-               m, programs, long_pulses, NOMINAL_PROGRAM_CYCLES, erases, mass_erases);
-      check(long_pulses == 0, $sformatf(
-            "macro %0d: %0d program pulses of the ROM run not at the nominal width", m, long_pulses));
-      check(programs == ROM_PROGRAM_PULSES && erases == ROM_SECTOR_ERASES &&
-            mass_erases == ROM_MASS_ERASES, $sformatf(
-            "macro %0d: %0d program, %0d sector erase and %0d mass erase pulses, expected %0d, %0d and %0d",
-            m, programs, erases, mass_erases, ROM_PROGRAM_PULSES, ROM_SECTOR_ERASES,
-            ROM_MASS_ERASES));
-    end
+    check(!status[SYS_FAIL] && fail === 1'b0, $sformatf(
+          "ROM run after wrapper 1 finished: system STATUS %08h, o_fail %b", status, fail));
+    check_rom_pulses(first_op);
   endtask
 
   // LINK_RESET of wrapper 2 at every cycle of a RAM program of five
@@ -2299,7 +2377,9 @@ module tb_dedicated_top #(
   endtask
 
   // WRITE_SPARE to a wrapper that has ended its element while the controller
-  // is halted on another one. The wrapper is unlocked, so the write is taken.
+  // is halted on another one. The wrapper is unlocked, but it was selected for
+  // the element the controller is halted in, so the write is refused until
+  // the wait on that element has ended.
   task automatic test_spare_finished_wrapper();
     bit [31:0] word;
     bit        rsp_error;
@@ -2315,11 +2395,17 @@ module tb_dedicated_top #(
     check(word[STATUS_FINISH] && !word[STATUS_BUSY], $sformatf(
           "wrapper 0: STATUS %08h, expected finished and unlocked", word));
     sys_access(SYS_WRITE_SPARE, 0, 0, 32'h5, rsp_error, word);
-    check(!rsp_error, "WRITE_SPARE to the unlocked wrapper 0 refused while the controller is halted");
+    check(rsp_error, "WRITE_SPARE to wrapper 0 accepted while the controller is halted in its element");
     sys_ok(SYS_READ_SPARE, 0, 0, 32'd0, word);
-    check(word == (rsp_error ? 32'((1 << SECTORS) - 1) : 32'h5), $sformatf(
-          "wrapper 0: spare map word %08h after WRITE_SPARE", word));
+    check(word == 32'((1 << SECTORS) - 1), $sformatf(
+          "wrapper 0: spare map word %08h after a refused WRITE_SPARE", word));
     abort_and_resume();
+
+    // the wait has ended, so the write is taken
+    sys_access(SYS_WRITE_SPARE, 0, 0, 32'h5, rsp_error, word);
+    check(!rsp_error, "WRITE_SPARE to wrapper 0 refused after the program ended");
+    sys_ok(SYS_READ_SPARE, 0, 0, 32'd0, word);
+    check(word == 32'h5, $sformatf("wrapper 0: spare map word %08h after WRITE_SPARE", word));
   endtask
 
   // ---------------------------------------------------------------------------

@@ -817,6 +817,7 @@ module tb_controller;
   endtask
 
   // Leaving HALTED by a link reset of the halted wrapper, then by a new START
+  // once the halted wrapper is aborted
   task automatic test_halt_exit();
     logic [31:0] status;
     logic [31:0] rdata;
@@ -846,22 +847,33 @@ module tb_controller;
     read_status(status);
     check(status[7:4] == 4'b0001 && status[11:8] == 4'b0100, "second halt");
 
-    // START from HALTED begins a new program, the halted wrapper stays locked
+    // START from HALTED is refused while the halted wrapper is locked
     program_words[0] = op_jump(6'd10);
     load_rom();
-    start(1'b0);
+    sys_refused(CMD_START, 0, 8'd0, 32'd0);
     read_status(status);
-    check(!status[STATUS_HALTED] && !status[STATUS_FAIL] && status[11:8] == 4'b0000,
-          "START from HALTED");
-    expect_link(WIR_UPDATE, 4'h1, {4'd2, 26'd0, 6'h02}, "new program select");
-    expect_link(DATA_WRITE, 4'h0, 36'h3, "new program data kept from the locked wrapper");
-    wait_done(500);
-    check(u_links.refused[0], "write to the locked wrapper not refused by it");
+    check(status[STATUS_HALTED] && status[7:4] == 4'b0001 && status[11:8] == 4'b0100 &&
+          status[STATUS_FAIL], "state kept by a refused START");
+    expect_quiet("refused START");
     sys_refused(CMD_WRITE_SPARE, 0, 8'd0, 32'h1);
     sys_ok(CMD_WRAPPER_READ, 0, 8'h11, 32'd0, rdata);
     expect_link(CONTROL_WRITE, 4'b0001, 36'h0_0000_1100, "status read address");
     expect_link(CONTROL_READ, 4'b0001, 36'h0, "status read");
     check(rdata[2] && rdata[3], "wrapper 0 still halted and locked");
+
+    // abort of the halted wrapper, then START from HALTED begins a new program
+    sys_ok(CMD_WRAPPER_CONTROL, 0, 8'd0, 32'h2, rdata);
+    expect_link(CONTROL_WRITE, 4'b0001, 36'h2, "abort of the halted wrapper");
+    check(!locked[0] && controller_halted, "abort did not unlock the halted wrapper");
+    start(1'b0);
+    read_status(status);
+    check(!status[STATUS_HALTED] && !status[STATUS_FAIL] && status[11:8] == 4'b0000,
+          "START from HALTED");
+    expect_link(WIR_UPDATE, 4'h1, {4'd2, 26'd0, 6'h02}, "new program select");
+    expect_link(DATA_WRITE, 4'h1, 36'h3, "new program data");
+    wait_done(500);
+    check(!u_links.refused[0], "write to the unlocked wrapper refused by it");
+    check(u_links.register_word[0][6'h02] == 32'h3, "new program register write");
   endtask
 
   // LINK_RESET while idle and at every point of a link request in a program
@@ -994,8 +1006,9 @@ module tb_controller;
     check(!fail, "RAM program with NOMINAL failed");
   endtask
 
-  // A locked wrapper gets the SELECTs of NOMINAL only, and a link reset
-  // drops its wrapper from the writes that remain
+  // A locked wrapper gets no register data, START is refused while it is
+  // locked, and a link reset drops its wrapper from the NOMINAL writes that
+  // remain
   task automatic test_nominal_locked();
     logic [31:0] rdata;
     logic [31:0] status;
@@ -1019,20 +1032,25 @@ module tb_controller;
     expect_link(DATA_WRITE, 4'h0, 36'h77, "system write data kept from the locked wrapper");
     check(u_links.refused[3], "system write to the locked wrapper not refused");
 
-    // START from HALTED, wrapper 3 stays locked
+    // START from HALTED is refused while wrapper 3 is locked
     program_words[0] = op_jump(6'd10);
     load_rom();
-    start(1'b0);
-    expect_nominal(4'hF, 4'h7, "NOMINAL with a locked wrapper");
-    wait_done(2000);
-    expect_quiet("after NOMINAL with a locked wrapper");
-    check(locked[3] && halted[3], "locked wrapper released by NOMINAL");
-    check(!holds_nominal(3), "locked wrapper took the nominal settings");
-    for (int k = 0; k < 3; k++) check(holds_nominal(k), "unlocked wrapper without nominal settings");
+    sys_refused(CMD_START, 0, 8'd0, 32'd0);
+    wait_cycles(LATENCY + 1);
+    expect_quiet("refused START with a locked wrapper");
+    check(controller_halted && locked[3] && halted[3], "locked wrapper released by a refused START");
+    for (int k = 0; k < N_MACROS; k++) check(!holds_nominal(k), "nominal settings without NOMINAL");
     sys_ok(CMD_WRAPPER_CONTROL, 3, 8'd0, 32'h2, rdata);
     expect_link(CONTROL_WRITE, 4'h8, 36'h2, "abort of the halted wrapper");
     wait_cycles(3);
     check(!locked[3], "wrapper still locked after abort");
+
+    // START from HALTED once every wrapper is unlocked
+    start(1'b0);
+    expect_nominal(4'hF, 4'hF, "NOMINAL after the abort");
+    wait_done(2000);
+    expect_quiet("after NOMINAL");
+    for (int k = 0; k < N_MACROS; k++) check(holds_nominal(k), "wrapper without nominal settings");
 
     // link reset at each point of the NOMINAL writes
     for (int offset = 0; offset < 10 * (LATENCY + 3); offset += 7) begin
@@ -1068,16 +1086,19 @@ module tb_controller;
     end
   endtask
 
-  // START from HALTED while wrapper 1 still runs its element. Wrapper 1
-  // refuses the SELECT of the MAX_PULSES write of NOMINAL and ends its element
-  // at the edge of that refusal. The data update must not reach it, or it
-  // lands on START_ADDR, the register it selected before it was locked.
-  int unlock_reference;
+  // Wrapper 3 halts while wrapper 1 still runs its element. START from HALTED
+  // is refused while either is locked, so NOMINAL never meets the lock of
+  // wrapper 1 and its data update never lands on START_ADDR, the register
+  // wrapper 1 selected before it was locked. START is held valid at every
+  // edge after the abort of wrapper 3, and each response must follow the lock
+  // lines at its edge.
+  task automatic test_nominal_unlock();
+    logic [31:0] rdata;
+    logic [ 3:0] locked_at_edge;
+    int          refusals;
+    int          first_log;
+    int          accept_cycle;
 
-  task automatic nominal_unlock_run(input int run_cycles, output int apply_offset,
-                                    output int finish_offset, output logic [3:0] data_mask);
-    int first_log;
-    apply_reset();
     clear_program();
     program_words[0]  = op_select(4'hF);
     program_words[1]  = op_element();
@@ -1087,53 +1108,56 @@ module tb_controller;
     program_words[11] = op_nominal();
     program_words[12] = op_end();
     load_rom();
-    for (int n = 0; n < 8; n++) begin
-      plan(0, n, OUTCOME_OK, 20);
-      plan(1, n, OUTCOME_OK, run_cycles);
-      plan(2, n, OUTCOME_OK, 20);
-      plan(3, n, OUTCOME_HALT, 40);
-    end
+    plan(1, 0, OUTCOME_OK, 2000);
+    plan(3, 0, OUTCOME_HALT, 40);
     start(1'b0);
+    expect_element(4'hF, 32'h0000_0D0D, "element of wrappers 1 and 3");
     wait_halted(1000);
-    unlock_reference = u_links.cycle;
+    check(locked[1] && locked[3], "wrapper 1 running and wrapper 3 halted");
+
     program_words[0] = op_jump(6'd10);
     load_rom();
+    sys_refused(CMD_START, 0, 8'd0, 32'd0);
+    expect_quiet("START refused with wrappers 1 and 3 locked");
+    sys_ok(CMD_WRAPPER_CONTROL, 3, 8'd0, 32'h2, rdata);
+    expect_link(CONTROL_WRITE, 4'h8, 36'h2, "abort of the halted wrapper");
+    check(!locked[3] && locked[1], "wrapper 3 aborted while wrapper 1 runs");
     first_log = u_links.log_count;
-    start(1'b0);
+
+    // START back to back until one is accepted
+    refusals = 0;
+    @(negedge clk);
+    sys_valid   = 1'b1;
+    sys_cmd     = CMD_START;
+    sys_wrapper = 2'd0;
+    sys_addr    = 8'd0;
+    sys_wdata   = 32'd0;
+    forever begin
+      locked_at_edge = locked;
+      @(negedge clk);
+      check(sys_rsp_valid, "no response to START");
+      check(sys_rsp_error == (|locked_at_edge), $sformatf(
+            "START response error %0b with lock lines %04b at its edge", sys_rsp_error,
+            locked_at_edge));
+      if (!sys_rsp_error) break;
+      refusals++;
+      if (refusals > 3000) fail_test("START never accepted");
+    end
+    sys_valid    = 1'b0;
+    sys_cmd      = 4'hF;
+    accept_cycle = u_links.cycle;
+    $display("START refused %0d times, accepted %0d cycles after wrapper 1 finished", refusals,
+             accept_cycle - u_links.finish_cycle[1]);
+    check(refusals > 0, "START accepted while wrapper 1 ran");
+    check(u_links.log_count == first_log, "link request before START was accepted");
+
+    expect_nominal(4'hF, 4'hF, "NOMINAL after wrapper 1 finished");
     wait_done(2000);
-    while (u_links.phase[1] != 0) @(negedge clk);
-    wait_cycles(2);
-
-    // requests 8 and 9 of NOMINAL are the SELECT and data of MAX_PULSES
-    check(u_links.log_count - first_log == 10, "NOMINAL requests");
-    check_word(u_links.log_data[first_log+8], {4'd2, 26'd0, NOMINAL_REGISTER[4]},
-               "MAX_PULSES select");
-    apply_offset  = u_links.log_cycle[first_log+8] + LATENCY - unlock_reference;
-    finish_offset = u_links.finish_cycle[1] - unlock_reference;
-    data_mask     = u_links.log_mask[first_log+9];
-    log_read      = u_links.log_count;
-    $display("run of %0d cycles: MAX_PULSES SELECT applied at %0d, wrapper 1 finished at %0d",
-             run_cycles, apply_offset, finish_offset);
-  endtask
-
-  task automatic test_nominal_unlock();
-    int         apply_offset;
-    int         finish_offset;
-    int         run_cycles;
-    logic [3:0] data_mask;
-
-    nominal_unlock_run(2000, apply_offset, finish_offset, data_mask);
-    check(finish_offset > apply_offset, "wrapper 1 finished before the MAX_PULSES select");
-    check(data_mask == 4'b0101, "locked wrappers 1 and 3 got the MAX_PULSES data");
-
-    run_cycles = 2000 - (finish_offset - apply_offset);
-    nominal_unlock_run(run_cycles, apply_offset, finish_offset, data_mask);
-    check(finish_offset == apply_offset, "wrapper 1 did not end at the edge of its refusal");
-    check(u_links.refused[1], "SELECT to the running wrapper not refused");
+    expect_quiet("after NOMINAL");
+    check(!u_links.refused[1], "NOMINAL select refused by wrapper 1");
     check_word(36'(u_links.register_word[1][6'h00]), 36'(preset_word(1, 6'h00)),
                "START_ADDR of wrapper 1 after NOMINAL");
-    check(data_mask == 4'b0101, $sformatf(
-          "MAX_PULSES data sent to mask %04b, wrapper 1 refused its SELECT", data_mask));
+    for (int k = 0; k < N_MACROS; k++) check(holds_nominal(k), "wrapper without nominal settings");
   endtask
 
   // ---------------------------------------------------------------------------
