@@ -854,7 +854,11 @@ shift registers.
   with opcode 0.
 * The data WDR (32 bits) reaches the wrapper register chosen by SELECT. A
   capture reads it, side effects included, and an update writes it under the
-  refusal rules of section 6.
+  refusal rules of section 6. A SELECT refused by a locked wrapper closes the
+  data path to updates until the next accepted SELECT or reset. An update in
+  that time writes no register and changes no flag, even when the wrapper
+  has unlocked meanwhile. A capture still reads the register selected
+  before.
 * The control WDR (32 bits) works locked or unlocked. An update applies bits
   5:0 as CONTROL actions and stores bits 13:8 as a read address, and a
   capture loads the register at the stored read address (STATUS after
@@ -916,10 +920,12 @@ Order Register       Value    Setting
 A register write of WRITE_REG or NOMINAL reaches a wrapper as a SELECT of the
 register followed by a data WDR update. A wrapper that is locked refuses the
 SELECT and sets its refused flag, and the controller sends the data update
-only to the selected wrappers that are unlocked. So a locked wrapper keeps
-every register, and the data never reaches the register that it selected
-before it was locked (CONTROL, for example). The same holds for
-WRAPPER_WRITE of any register other than CONTROL (section 11.4).
+only to the selected wrappers that are unlocked. A wrapper that refused the
+SELECT and has unlocked by the time of the data update drops that update
+(section 11.2). So a locked wrapper keeps every register, and the data never
+reaches the register that it selected before it was locked (CONTROL, for
+example). The same holds for WRAPPER_WRITE of any register other than
+CONTROL (section 11.4).
 
 A wrapper that ends an element with error sets the sticky fail flag. A
 refused element ends with finish and error like any other end, so the wait
@@ -945,11 +951,13 @@ Cmd Name            Action                                                 Refus
 0   STATUS          Returns the status word below                          Never
 1   LOAD_RAM        Writes wdata to RAM word addr[5:0]                     The controller is running or halted
 2   WRITE_SPARE     Writes the spare map of the wrapper, addr[0] selects   The wrapper is locked, halted included,
-                    sectors 31:0 (0) or 63:32 (1)                          or is not present
+                    sectors 31:0 (0) or 63:32 (1)                          or is selected for the element that the
+                                                                           controller waits on or is halted in, or
+                                                                           is not present
 3   READ_SPARE      Returns a spare map word, addr[0] selects as for       Never
                     WRITE_SPARE
-4   START           Starts the ROM (addr[0] = 0) or RAM (1) program at     The controller is running
-                    word 0, clears done, fail and incomplete
+4   START           Starts the ROM (addr[0] = 0) or RAM (1) program at     The controller is running, or a present
+                    word 0, clears done, fail and incomplete               wrapper is locked, halted included
 5   RESUME          Leaves the halted state and resumes the wait           The controller is not halted
 6   WRAPPER_READ    Reads wrapper register addr[5:0]; a locked wrapper is  The controller is running, or the
                     read through the control WDR                           wrapper is not present
@@ -981,11 +989,19 @@ A LINK_RESET removes the wrapper from the selected set, ends the
 controller's wait on it, and sets its incomplete bit and the fail flag. Only
 START selects it again. A link reset that meets a link access is held back
 until that access has ended, so a wrapper never takes a half-shifted WIR.
-The longest access, a WIR update, occupies the link for 38 cycles. START
-from the halted state is accepted and leaves the halted wrapper locked until
-it is sent continue or abort, so a later element to it is refused. The
+The longest access, a WIR update, occupies the link for 38 cycles. The
 instruction RAM has no reset, so a RAM program must be loaded before it is
 started.
+
+The halted state is left by continue or abort of the halted wrapper and
+RESUME. It can also be left by a new START once no present wrapper is
+locked, because START is refused while any present wrapper is locked. A
+halted wrapper must then be sent abort (WRAPPER_CONTROL) or a LINK_RESET
+first, and a wrapper that still runs its element must end it or be aborted
+in the same way. A wrapper reports its lock in the busy bit of its STATUS
+register. WRITE_SPARE to a wrapper that was
+selected for the element is refused until the wait on that element has
+ended, even when the wrapper has already finished it.
 
 11.5 Rules shared with the functional port
 ------------------------------------------
