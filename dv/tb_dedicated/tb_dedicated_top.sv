@@ -3262,6 +3262,23 @@ module tb_dedicated_top #(
         if (m != 2) begin
           do wrapper_read(m, REG_STATUS, word); while (!word[STATUS_FINISH]);
         end
+
+    // START is refused while a wrapper is locked, the halted one included
+    sys_refused(SYS_START, 0, 0, 32'd0, "START of the ROM program with locked wrappers");
+    sys_status(status);
+    check(halted === 1'b1 && status[SYS_HALTED_SET+:4] == 4'b0100, $sformatf(
+          "system STATUS %08h after the refused START", status));
+    wrapper_read(2, REG_STATUS, word);
+    check(word[STATUS_HALTED] && word[STATUS_LOG_COUNT+:5] == 1, $sformatf(
+          "wrapper 2 STATUS %08h after the refused START", word));
+
+    // Abort the halted wrapper, let the others end, then start from the halt
+    wrapper_control(2, 1 << CONTROL_ABORT);
+    for (int m = 0; m < N_MACROS; m++) begin
+      do wrapper_read(m, REG_STATUS, word); while (!word[STATUS_FINISH]);
+      check(!word[STATUS_BUSY] && !word[STATUS_HALTED], $sformatf(
+            "wrapper %0d STATUS %08h before the START", m, word));
+    end
     sys_command(SYS_START, 0, 0, 32'd0);
     $display("cycle %0d: ROM program started from the halted state", cycle);
     forever begin
