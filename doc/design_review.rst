@@ -274,6 +274,31 @@ The cases are listed below.
      - High
      - Fixed. WRAPPER_WRITE of CONTROL is sent over the control WDR, as WRAPPER_CONTROL is
      - dedicated_halted_wrapper_write
+   * - 13
+     - Dedicated variant: a locked wrapper refuses the SELECT of a register write and unlocks at the next edge. The data update then lands on the register it selected before the lock, and with CONTROL selected the MAX_PULSES value of NOMINAL clears the fail log (16 records and 496 counted fails lost)
+     - High
+     - Fixed. A SELECT refused by a locked wrapper closes the wrapper's data path until the next accepted SELECT or reset. The controller still sends register data only to unlocked wrappers
+     - dedicated_unlock_select_data, controller_nominal_unlock, wrapper_serial_locked_refusal
+   * - 14
+     - START from the halted state while another selected wrapper still runs its element. That wrapper refuses the ROM's writes and first element, the controller takes the end of its old element for the end of the new one, and later elements run with leftover settings, ending done without fail
+     - Medium
+     - Fixed. START is refused while the controller runs or any present wrapper is locked, halted included. The halted state is left by continue or abort and RESUME, or by START once every locked wrapper has ended
+     - dedicated_rom_after_running, dedicated_rom_nominal_locked, controller_halt_exit, controller_nominal_locked, controller_nominal_unlock
+   * - 15
+     - WRITE_SPARE is refused for a wrapper that has ended its element while the controller is halted on another wrapper, which the specification did not say
+     - Low
+     - Specification: WRITE_SPARE is also refused for a wrapper selected for the element that the controller waits on or is halted in, until that wait ends
+     - dedicated_spare_finished, dedicated_spare_lock
+   * - 16
+     - START of the ROM program from the halted state while the other wrappers still run: the healthy wrappers log false READ fails and halt at every word
+     - High
+     - Fixed as row 14
+     - dedicated_start_from_halted, dedicated_start_from_halted_idle, make soak
+   * - 17
+     - The sweep read issued behind a failing erase-verify word is left out when a preempt holds it off, so under traffic the macro sees one read fewer than in a quiet run, against the rule that test ops do not depend on traffic
+     - Low
+     - Specification: a preempt may leave out that read, whose data is discarded in any case. Results do not change
+     - dedicated_random_halt, top_traffic_compare
 
 The review also worked the cases below and found that they hold: back-to-back
 APB transfers with no idle cycle, a pop, clear or continue followed at once by
