@@ -62,6 +62,17 @@ dedicated tests at 2 and 4. The fault campaign draws its faults from a class
 of the same kind whose constraints hold the fault parameter ranges and
 placement rules of the flash model.
 
+The dedicated testbench (``dv/tb_dedicated``) drives the system port and
+checks every wrapper through its own macro model and op monitor. Its random
+tests add two kinds of run. dedicated_random_program runs drawn RAM programs
+(selects, loops, forward jumps, fail branches, illegal words, refused and
+accepted elements) under functional reads of a sector outside the test range,
+with a link reset at a drawn cycle, against a run of the program from the
+specification for every placement of the reset. dedicated_random_halt runs a
+halt-mode March on drawn stuck-at cells once quiet and once under traffic,
+answers each halt with the same drawn continue, abort or link reset, and
+compares the ops, halts and results of every wrapper.
+
 2.3 Invariants
 --------------
 
@@ -74,7 +85,33 @@ One macro operation outstanding       Macro model protocol checks and assertions
 The WIR never changes while locked    Wrapper assertion, ELEMENT reads while locked
 No fail lost or duplicated            Diagnosis assertion, scoreboard count of log
                                       pops plus overflow against predicted fails
+Functional read within L_idle + 4     Read latency checker bound into both tops
+Every output known outside reset      Checker bound into both tops, from the
+                                      second cycle after the first reset
 ===================================== ============================================
+
+2.4 Register headers
+--------------------
+
+The register headers (``sw/zmb_regs.h`` for the APB block, ``sw/zmb_sys.h``
+for the system port of the dedicated variant) are checked by two top-level
+tests in which a C driver, written against the headers alone, is called
+through DPI-C and each of its bus accesses is performed by the testbench. In
+top_driver the driver reads the reset values on the shared top, configures
+range, macro, mode, pulse widths, pulse maximums and spare map, composes each
+element from the header's field macros, starts it, polls STATUS and sends
+continue after reading ERR at each halt. At the end of each element it reads
+STATUS, ELEMENT, ERR, OVERFLOW, the whole fail log and the histogram, and
+clears log and histogram. Its decoded fields are compared with the engine
+model over 17 elements, which give READ, PROGRAM, ERASE, OVER_ERASE_REPAIRED
+and OVER_ERASE records, a full log with overflow, two halts and every refusal
+code. Every constant and field macro of both headers is compared with a
+transcription of the register tables of the interface specification kept in
+the testbench. In dedicated_driver the driver loads a RAM program built from
+the system port header, runs it and reads every wrapper back over the system
+port, and the macro operations are compared with the prediction.
+``make test`` first builds the driver as C99 and as C++11 with warnings as
+errors (``make sw-check``).
 
 3 Protocol models
 =================
