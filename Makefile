@@ -19,6 +19,7 @@ MUTANT_TIMEOUT ?= 300
 TESTS          ?=
 MUTANT_SEED    ?= 1
 MUTANT_COUNT   ?= 30
+MUTANT_KIND    ?=
 UNITS          ?=
 MUTANT_TESTS   ?=
 
@@ -55,7 +56,7 @@ include formal/formal.mk
 # Line and branch coverage
 include tools/coverage.mk
 
-.PHONY: help lint test elab mutants mutants-proofs mutants-draw clean
+.PHONY: help lint test elab mutants mutants-proofs mutants-draw mutants-draw-more clean
 
 # -----------------------------------------------------------------------------
 # Help
@@ -69,6 +70,8 @@ help:
 	@echo "make mutants-proofs equivalence proofs of the waived mutant rows only"
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn"
+	@echo "make mutants-draw-more UNITS='a b' MUTANT_COUNT=n [MUTANT_KIND=control]"
+	@echo "                   add rows over units already drawn, lines picked by shuf"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
 	@echo "make pnr           layout of every build at both corners and its checks (not in CI)"
 	@echo "make pnr-layout    synthesis and layout of every build; pnr-layout-BUILD for one"
@@ -136,6 +139,13 @@ mutants-draw:
 	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw UNITS='unit ...'" >&2; exit 1; }
 	$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --count $(MUTANT_COUNT) \
 	  $(addprefix --test ,$(MUTANT_TESTS)) $(UNITS)
+
+# A later draw appends rows and leaves every earlier row as it is. Its lines
+# and faults are picked by shuf from a byte stream made from the seed.
+mutants-draw-more:
+	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw-more UNITS='unit ...'" >&2; exit 1; }
+	$(PYTHON) dv/mutants/draw_mutants.py --later --seed $(MUTANT_SEED) --count $(MUTANT_COUNT) \
+	  $(if $(MUTANT_KIND),--kind $(MUTANT_KIND)) $(addprefix --test ,$(MUTANT_TESTS)) $(UNITS)
 
 # -----------------------------------------------------------------------------
 # Clean

@@ -4,10 +4,14 @@
 # =============================================================================
 
 import argparse
+import hashlib
 import os
 import random
 import re
+import shutil
+import subprocess
 import sys
+import tempfile
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
 import run_tests  # noqa: E402
@@ -297,7 +301,7 @@ def apply_row(copy, row):
     return ""
 
 
-DRAW_LINE = re.compile(r"^# draw: seed \d+, \d+ rows over (.*)$")
+DRAW_LINE = re.compile(r"^# draw: seed \d+(?: by shuf)?, \d+ (?:\w+ )?rows? over (.*)$")
 
 
 def drawn_units(path):
@@ -314,6 +318,39 @@ def drawn_units(path):
                 units.add(raw.split("\t")[1] if "\t" in raw else "")
     units.discard("")
     return units
+
+
+# -----------------------------------------------------------------------------
+# Later draws by shuf
+# -----------------------------------------------------------------------------
+def seeded_stream(seed, purpose, path, size=1 << 16):
+    """Write a byte stream made from the seed alone, for shuf --random-source."""
+    with open(path, "wb") as handle:
+        for block in range(size // 32):
+            handle.write(hashlib.sha256(f"zmb mutants {seed} {purpose} {block}".encode()).digest())
+
+
+def shuf_pick(items, count, seed, purpose, work):
+    """The first count items of a shuf permutation seeded from seed and purpose."""
+    if not shutil.which("shuf"):
+        sys.exit("shuf is not on this machine, and a later draw needs it")
+    stream = os.path.join(work, re.sub(r"\W+", "_", purpose) + ".bin")
+    seeded_stream(seed, purpose, stream)
+    keys = [str(index) for index in range(len(items))]
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={stream}"],
+                            input="\n".join(keys) + "\n", capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"shuf failed: {result.stderr.strip()}")
+    picked = [int(word) for word in result.stdout.split()]
+    if len(picked) != min(count, len(items)):
+        sys.exit(f"shuf gave {len(picked)} lines for {min(count, len(items))}")
+    return [items[index] for index in picked]
+
+
+def already_in_table(rows, path, number, code):
+    """A line that a row names, by number or by its text."""
+    return any(row["file"] == path and (row["line"] == str(number) or row["old"] == code.strip())
+               for row in rows)
 
 
 def unit_test(root, unit, overrides, tests_by_name):
@@ -339,16 +376,27 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="rows to draw over these units")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
                         help="test that must catch the faults of a unit")
+    parser.add_argument("--later", action="store_true",
+                        help="add rows over units already drawn, lines and faults picked by shuf")
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="later draw over lines of this kind only")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
     table_path = os.path.join(root, args.table)
     rows = read_table(table_path)
-    again = sorted(set(args.units) & drawn_units(table_path))
-    if again:
-        sys.exit(f"already drawn, the table keeps its rows: {' '.join(again)}")
     if len(set(args.units)) != len(args.units):
         sys.exit("a unit is named twice")
+    if args.later:
+        new = sorted(set(args.units) - drawn_units(table_path))
+        if new:
+            sys.exit(f"never drawn, so not for a later draw: {' '.join(new)}")
+    else:
+        again = sorted(set(args.units) & drawn_units(table_path))
+        if again:
+            sys.exit(f"already drawn, the table keeps its rows: {' '.join(again)}")
+        if args.kind:
+            sys.exit("--kind is for a later draw only")
 
     overrides = dict(item.split("=", 1) for item in args.test)
     tests_by_name = {test.name: test for test in run_tests.load_tests(root, run_tests.DEFAULT_LISTS)}
@@ -362,7 +410,14 @@ def main():
             sys.exit(f"no RTL file {path} for unit {unit}")
         unit_tests[unit] = unit_test(root, unit, overrides, tests_by_name)
         for number, kind, mutations, code in candidates(root, path):
+            # A later draw leaves out the lines that rows already name
+            if args.later and already_in_table(rows, path, number, code):
+                continue
             pools[kind].append((unit, path, number, mutations, code))
+
+    if args.later:
+        picked = later_draw(pools, args)
+        return write_rows(root, table_path, args, rows, unit_tests, picked)
 
     # Draw
     generator = random.Random(args.seed)
@@ -383,11 +438,37 @@ def main():
     if not picked:
         sys.exit("no line to mutate in these units")
 
-    # Rows
+    picked = [(kind, item, generator.choice(item[3])) for kind, item in picked]
+    return write_rows(root, table_path, args, rows, unit_tests, picked)
+
+
+def later_draw(pools, args):
+    """Lines by shuf over each pool, then one fault of each line by shuf."""
+    if args.kind:
+        wanted = {args.kind: args.count}
+    else:
+        wanted = {"control": args.count - args.count // 2, "datapath": args.count // 2}
+    picked = []
+    with tempfile.TemporaryDirectory(prefix="mutant_draw_") as work:
+        for kind, count in wanted.items():
+            if count == 0:
+                continue
+            pool = sorted(pools[kind], key=lambda item: (item[1], item[2]))
+            if len(pool) < count:
+                sys.exit(f"only {len(pool)} {kind} lines left for {count} rows")
+            for item in shuf_pick(pool, count, args.seed, f"{kind} lines", work):
+                unit, path, number, mutations, code = item
+                fault = shuf_pick(mutations, 1, args.seed, f"fault {path} {number}", work)[0]
+                picked.append((kind, item, fault))
+    return picked
+
+
+def write_rows(root, table_path, args, rows, unit_tests, picked):
+    """Append the drawn rows under a line that records the draw."""
     next_number = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     new_rows = []
-    for kind, (unit, path, number, mutations, code) in picked:
-        name, begin, end, replacement = generator.choice(mutations)
+    for kind, (unit, path, number, mutations, code), fault in picked:
+        name, begin, end, replacement = fault
         with open(os.path.join(root, path), encoding="utf-8") as handle:
             original = handle.readlines()[number - 1]
         old = original.strip()
@@ -399,11 +480,27 @@ def main():
         next_number += 1
 
     new_file = not os.path.exists(table_path)
+    open_row = False
+    if not new_file:
+        with open(table_path, "rb") as handle:
+            handle.seek(0, os.SEEK_END)
+            if handle.tell():
+                handle.seek(-1, os.SEEK_END)
+                open_row = handle.read(1) != b"\n"
     with open(table_path, "a", encoding="utf-8") as handle:
+        # The last row may lack its line end
+        if open_row:
+            handle.write("\n")
         if new_file:
             handle.write("# mutants.tsv: one-line RTL faults and the test that must catch each\n")
             handle.write("# " + "\t".join(COLUMNS) + "\n")
-        handle.write(f"# draw: seed {args.seed}, {len(new_rows)} rows over {' '.join(args.units)}\n")
+        if args.later:
+            label = f"{args.kind} " if args.kind else ""
+            plural = "" if len(new_rows) == 1 else "s"
+            handle.write(f"# draw: seed {args.seed} by shuf, {len(new_rows)} {label}row{plural} over "
+                         f"{' '.join(args.units)}\n")
+        else:
+            handle.write(f"# draw: seed {args.seed}, {len(new_rows)} rows over {' '.join(args.units)}\n")
         for row in new_rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
 
