@@ -9,8 +9,10 @@ import glob
 import os
 import re
 import shlex
+import shutil
 import signal
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -124,23 +126,33 @@ def read_annotation(path):
 
 
 def exclusions(root, problems):
-    """Every coverage_off pragma of the RTL, with the reason on its line."""
+    """Every coverage_off pragma of the RTL, with the reason on its line, and
+    the span that each pair of pragmas encloses as (file, start, end), where
+    start and end are (line, column) positions just inside the pragmas."""
     found = []
+    spans = []
     for path in sorted(glob.glob(os.path.join(root, RTL_GLOB))):
         name = os.path.relpath(path, root)
         depth = 0
+        start = None
         with open(path, encoding="utf-8") as handle:
             for number, text in enumerate(handle, start=1):
-                for kind in EXCLUSION.findall(text):
+                for match in EXCLUSION.finditer(text):
+                    kind = match.group(1)
                     depth += 1 if kind == "off" else -1
                     if kind == "off":
                         reason = text.partition("//")[2].strip()
                         if not reason:
                             problems.append(f"{name}:{number}: coverage_off without a reason on its line")
                         found.append(f"{name}:{number}: {reason}")
+                        if depth == 1:
+                            start = (number, match.end())
+                    elif depth == 0 and start:
+                        spans.append((name, start, (number, match.start() + 1)))
+                        start = None
         if depth != 0:
             problems.append(f"{name}: coverage_off and coverage_on do not pair up")
-    return found
+    return found, spans
 
 
 def load_points(root, problems):
@@ -161,6 +173,76 @@ def load_points(root, problems):
 
 
 # -----------------------------------------------------------------------------
+# Stale exclusions
+# -----------------------------------------------------------------------------
+def unexcluded_copy(root, target, out_dir):
+    """Copy of the repository whose RTL pragmas are blanked to spaces, so that
+    every line and column stays where it was."""
+    def ignore(directory, names):
+        return [name for name in names if name in (".git", "build")
+                or os.path.realpath(os.path.join(directory, name)) == os.path.realpath(out_dir)]
+
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    shutil.copytree(root, target, symlinks=True, ignore=ignore)
+    for path in glob.glob(os.path.join(target, RTL_GLOB)):
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+        blanked = EXCLUSION.sub(lambda match: " " * len(match.group(0)), text)
+        if blanked != text:
+            with open(path, "w", encoding="utf-8") as handle:
+                handle.write(blanked)
+
+
+def check_selection(tests, spans, units_only, problems):
+    """Tests of the exclusion check: every test, or the tests of the unit
+    testbench (tb_<unit> in dv/unit/<unit>/tests.list) of each unit whose RTL
+    holds an exclusion."""
+    if not spans:
+        return []
+    if not units_only:
+        return list(tests)
+    selected = []
+    for name in sorted({span[0] for span in spans}):
+        unit = os.path.basename(name)[len("zmb_"):-len(".sv")]
+        own = [test for test in tests if test.top == f"tb_{unit}"
+               and test.origin.startswith(f"dv/unit/{unit}/tests.list:")]
+        if not own:
+            problems.append(f"exclusion check: {name} holds an exclusion but unit {unit} has no tests "
+                            f"of its own testbench tb_{unit} in dv/unit/{unit}/tests.list")
+        selected += own
+    return selected
+
+
+def excluded_hits(merged, spans, problems):
+    """Line and branch points of the unexcluded build inside each span, with
+    their hit counts summed over instances."""
+    found = {span: {} for span in spans}
+    with open(merged, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, start=1):
+            if number == 1 and line.startswith(DATA_HEADER):
+                continue
+            match = DATA_LINE.match(line.rstrip("\n"))
+            if not match:
+                problems.append(f"{merged}:{number}: unparsed line: {line[:80]!r}")
+                return found
+            fields = dict(FIELD.findall(match.group(1)))
+            if fields.get("t") not in ("line", "branch"):
+                continue
+            try:
+                place = (int(fields["l"]), int(fields["n"]))
+            except (KeyError, ValueError):
+                problems.append(f"{merged}:{number}: point without line and column")
+                return found
+            for span in spans:
+                name, start, end = span
+                if fields.get("f") == name and start < place < end:
+                    key = (place, fields["t"], fields.get("o", ""))
+                    found[span][key] = found[span].get(key, 0) + int(match.group(2))
+    return found
+
+
+# -----------------------------------------------------------------------------
 # Whole run
 # -----------------------------------------------------------------------------
 def stop_on_term(signum, frame):
@@ -175,6 +257,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="limit of one build or test, seconds")
     parser.add_argument("--limit", type=float, default=90.0, help="line and branch limit, percent")
     parser.add_argument("--filter", default="", help="run only tests whose name matches")
+    parser.add_argument("--check-scope", choices=["all", "units"], default="all",
+                        help="tests of the exclusion check: every test, or the unit testbench of each "
+                             "unit that holds an exclusion")
     parser.add_argument("--opt", default="", help="value of {opt} in the build command")
     parser.add_argument("--opt-for", nargs="*", default=[], metavar="TOP=VALUE")
     parser.add_argument("--build", default=os.environ.get("COVERAGE_BUILD", ""))
@@ -200,41 +285,74 @@ def main():
         print(f"TARGET coverage lines=0.0 branches=0.0 limit={args.limit:g} FAIL")
         return 1
 
-    # One build per file list and top
+    # One build per file list and top. The exclusion check builds the same
+    # testbenches once more from a copy whose pragmas are blanked, and runs
+    # the tests that its filter selects.
     failed = [(test.name, f"{test.origin}: {test.problem}") for test in tests if test.problem]
     tests = [test for test in tests if not test.problem]
-    # Builds with the most tests first
-    keys = sorted({(test.file_list, test.top) for test in tests},
-                  key=lambda key: (-sum(1 for test in tests if (test.file_list, test.top) == key), key))
-    names = {key: key[1] if [k[1] for k in keys].count(key[1]) == 1 else f"{key[1]}_{index}"
-             for index, key in enumerate(keys)}
-    items = [(key, os.path.join(out_dir, "builds", names[key]),
-              os.path.join(out_dir, "logs", f"build_{names[key]}.log")) for key in keys]
-    print(f"coverage: {len(keys)} builds, {len(tests)} tests on {args.jobs} jobs")
+    exclusion_problems = []
+    excluded, spans = exclusions(root, exclusion_problems)
+    check_tests = check_selection(tests, spans, args.check_scope == "units", exclusion_problems)
+    check_dir = os.path.join(out_dir, "unexcluded")
+    check_root = os.path.join(check_dir, "repo")
+    for folder in ("builds", "logs", "data"):
+        os.makedirs(os.path.join(check_dir, folder), exist_ok=True)
+    for leftover in glob.glob(os.path.join(check_dir, "data", "*.dat")):
+        os.remove(leftover)
+    unexcluded_copy(root, check_root, out_dir)
+    variants = {"measured": (root, out_dir, tests), "unexcluded": (check_root, check_dir, check_tests)}
+
+    # Builds with the most tests first, the check's after the measured ones
+    items = []
+    for variant, (variant_root, variant_dir, variant_tests) in variants.items():
+        keys = sorted({(test.file_list, test.top) for test in variant_tests},
+                      key=lambda key: (-sum(1 for test in variant_tests
+                                            if (test.file_list, test.top) == key), key))
+        names = {key: key[1] if [k[1] for k in keys].count(key[1]) == 1 else f"{key[1]}_{index}"
+                 for index, key in enumerate(keys)}
+        items += [(variant, (key, os.path.join(variant_dir, "builds", names[key]),
+                             os.path.join(variant_dir, "logs", f"build_{names[key]}.log")))
+                  for key in keys]
+    build_count = {variant: sum(1 for item in items if item[0] == variant) for variant in variants}
+    print(f"coverage: {build_count['measured']} builds, {len(tests)} tests on {args.jobs} jobs")
+    print(f"exclusion check: {build_count['unexcluded']} builds, {len(check_tests)} tests")
 
     # The tests of a build start as soon as it is built
-    runs = []
+    started = time.monotonic()
+    runs = {variant: [] for variant in variants}
+    build_seconds = {variant: 0.0 for variant in variants}
     build_pool = concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2))
     test_pool = concurrent.futures.ThreadPoolExecutor(args.jobs)
-    waiting = {build_pool.submit(build, item, root, args) for item in items}
+    owner = {}
+    for variant, item in items:
+        owner[build_pool.submit(build, item, variants[variant][0], args)] = variant
+    waiting = set(owner)
     try:
         while waiting:
             done, waiting = concurrent.futures.wait(waiting, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
+                variant = owner.pop(future)
+                variant_root, variant_dir, variant_tests = variants[variant]
+                label = "" if variant == "measured" else " (unexcluded)"
                 result = future.result()
                 if len(result) == 3:
                     (key, directory, _), seconds, reason = result
-                    print(f"{'BUILD':<10} {key[1]:<44} {seconds:7.1f} s  {reason or 'built'}", flush=True)
-                    own = [test for test in tests if (test.file_list, test.top) == key]
+                    build_seconds[variant] += seconds
+                    print(f"{'BUILD':<10} {key[1] + label:<44} {seconds:7.1f} s  {reason or 'built'}",
+                          flush=True)
+                    own = [test for test in variant_tests if (test.file_list, test.top) == key]
                     if reason:
-                        failed += [(test.name, f"not built: {reason}") for test in own]
+                        runs[variant] += [(test, 0.0, f"not built: {reason}", "") for test in own]
                     else:
-                        waiting |= {test_pool.submit(run, (test, directory), root, args, out_dir)
-                                    for test in own}
+                        for test in own:
+                            submitted = test_pool.submit(run, (test, directory), variant_root, args,
+                                                         variant_dir)
+                            owner[submitted] = variant
+                            waiting.add(submitted)
                     continue
                 test, seconds, reason, _ = result
-                runs.append(result)
-                print(f"{'FAIL' if reason else 'PASS':<10} {test.name:<44} {seconds:7.1f} s  {reason}",
+                runs[variant].append(result)
+                print(f"{'FAIL' if reason else 'PASS':<10} {test.name + label:<44} {seconds:7.1f} s  {reason}",
                       flush=True)
     except KeyboardInterrupt:
         run_tests.stopping[0] = True
@@ -246,6 +364,9 @@ def main():
         return 130
     build_pool.shutdown()
     test_pool.shutdown()
+    wall_seconds = time.monotonic() - started
+    check_runs = runs["unexcluded"]
+    runs = runs["measured"]
     failed += [(test.name, reason) for test, _, reason, _ in runs if reason]
     inputs = sorted(data for _, _, reason, data in runs if not reason)
 
@@ -315,16 +436,44 @@ def main():
     points_hit = sum(1 for counted in seen.values() if all(counted))
     statements_hit = sum(1 for counted in seen.values() for one in counted if one)
 
-    excluded = exclusions(root, problems)
+    problems += exclusion_problems
+
+    # Exclusion check. Every line and branch point that a pragma pair hides
+    # must exist in the unexcluded build and have no hit over its tests.
+    check_failed = [(test.name, reason) for test, _, reason, _ in check_runs if reason]
+    check_known = [(name, reason) for name, reason in check_failed if name in known]
+    check_failed = [(name, reason) for name, reason in check_failed if name not in known]
+    check_inputs = sorted(data for _, _, reason, data in check_runs if not reason)
+    check_seconds = build_seconds["unexcluded"] + sum(seconds for _, seconds, _, _ in check_runs)
+    check_merged = os.path.join(check_dir, "merged.dat")
+    if os.path.exists(check_merged):
+        os.remove(check_merged)
+    checked = []
+    stale = []
+    if spans and not check_inputs:
+        problems.append("exclusion check: no test of the unexcluded build wrote coverage data")
+    elif spans and step("merge_unexcluded", [args.tool, "--write", check_merged] + check_inputs) is not None:
+        found = excluded_hits(check_merged, spans, problems)
+        for span, hits in found.items():
+            name, (line, _), _ = span
+            if not hits:
+                problems.append(f"exclusion check: {name}:{line}: no line or branch point behind the "
+                                f"pragma in the unexcluded build")
+                continue
+            hit = {key: count for key, count in hits.items() if count}
+            checked.append(f"exclusion check: {name}:{line}: {len(hits)} hidden "
+                           f"point{'' if len(hits) == 1 else 's'}, {len(hit) or 'none'} hit")
+            stale += [f"stale exclusion: {name}:{place[0]} {kind} point ({origin}) hit {count} times"
+                      for (place, kind, origin), count in sorted(hit.items())]
 
     # Verdict
     line_percent = figures.get("line", (0.0, 0, 0))[0]
     branch_percent = figures.get("branch", (0.0, 0, 0))[0]
     passed = (line_percent >= args.limit and branch_percent >= args.limit and not failed
-              and not problems and not missed and bool(points))
+              and not problems and not missed and bool(points) and not stale and not check_failed)
 
     report = [f"tests: {len(inputs)} passed, {len(failed)} failed, {len(known_failed)} known failures, "
-              f"{len(keys)} builds"]
+              f"{build_count['measured']} builds"]
     report += [f"failed test: {name}: {reason}" for name, reason in sorted(failed)]
     report += [f"known failure: {name}: {reason}" for name, reason in sorted(known_failed)]
     report += [f"known issue passes now: {name}, take it off {KNOWN_ISSUES}" for name in known_passed]
@@ -333,11 +482,18 @@ def main():
             percent, hit, total = figures[kind]
             report.append(f"{title:<10} {percent:5.1f}% ({hit} of {total} points)")
     report += [f"excluded: {text}" for text in excluded]
+    report.append(f"exclusion check: {len(check_inputs)} tests passed, {len(check_failed)} failed, "
+                  f"{len(check_known)} known failures, {check_seconds:.0f} s of build and test time")
+    report += [f"exclusion check failed test: {name}: {reason}" for name, reason in sorted(check_failed)]
+    report += [f"exclusion check known failure: {name}: {reason}" for name, reason in sorted(check_known)]
+    report += checked
+    report += stale
     report += uncovered
     report.append(f"cover points: {points_hit} of {len(seen)} hit "
                   f"({statements_hit} of {len(points)} cover statements counted)")
     report += missed
     report += [f"error: {problem}" for problem in problems]
+    report.append(f"wall time: {wall_seconds:.0f} s of builds and tests")
     report.append(f"TARGET coverage lines={line_percent:.1f} branches={branch_percent:.1f} "
                   f"limit={args.limit:g} {'PASS' if passed else 'FAIL'}")
     text = "\n".join(report) + "\n"
