@@ -42,7 +42,15 @@ export COVERAGE_RUN
 # -----------------------------------------------------------------------------
 .PHONY: coverage
 
+# The exclusion check builds the RTL once more with its coverage pragmas
+# blanked and requires no hit on any point that they hide. It runs the tests
+# of the unit testbench of each unit that holds an exclusion, because a second
+# pass over every test would double the run time. COVERAGE_CHECK=all runs it
+# over every test instead.
+COVERAGE_CHECK   ?= units
+
 coverage:
 	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
 	  --limit $(COVERAGE_LIMIT) --out-dir $(BUILD_DIR)/coverage \
-	  --opt=$(COVERAGE_OPT) --opt-for $(COVERAGE_OPT_FOR) $(if $(TESTS),--filter '$(TESTS)')
+	  --opt=$(COVERAGE_OPT) --opt-for $(COVERAGE_OPT_FOR) $(if $(TESTS),--filter '$(TESTS)') \
+	  --check-scope $(COVERAGE_CHECK)
