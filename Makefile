@@ -79,7 +79,7 @@ help:
 	@echo "make pnr-equiv     equivalence of the synthesized and routed netlists (not in CI)"
 	@echo "make pnr-gate      gate-level tests of the synthesized and routed netlists (not in CI)"
 	@echo "make formal        formal proofs of the units at small sizes"
-	@echo "make coverage      line and branch coverage of the RTL and the cover points"
+	@echo "make coverage      line and branch coverage of the RTL, cover points, exclusion check"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
 	@echo "make campaign      full fault campaign on the dedicated build (not in CI)"
 	@echo "make clean         remove $(BUILD_DIR)/"
