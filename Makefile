@@ -19,6 +19,7 @@ MUTANT_TIMEOUT ?= 300
 TESTS          ?=
 MUTANT_SEED    ?= 1
 MUTANT_COUNT   ?= 30
+MUTANT_KIND    ?=
 UNITS          ?=
 MUTANT_TESTS   ?=
 SOAK_FIRST     ?= 1000
@@ -59,7 +60,7 @@ include formal/formal.mk
 # Line and branch coverage
 include tools/coverage.mk
 
-.PHONY: help lint test sw-check elab mutants mutants-proofs mutants-draw clean
+.PHONY: help lint test sw-check elab mutants mutants-proofs mutants-draw mutants-draw-more clean
 
 # -----------------------------------------------------------------------------
 # Help
@@ -74,6 +75,8 @@ help:
 	@echo "make mutants-proofs equivalence proofs of the waived mutant rows only"
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn"
+	@echo "make mutants-draw-more UNITS='a b' MUTANT_COUNT=n [MUTANT_KIND=control]"
+	@echo "                   add rows over units already drawn, lines picked by shuf"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
 	@echo "make pnr           layout of every build at both corners and its checks (not in CI)"
 	@echo "make pnr-layout    synthesis and layout of every build; pnr-layout-BUILD for one"
@@ -81,7 +84,7 @@ help:
 	@echo "make pnr-equiv     equivalence of the synthesized and routed netlists (not in CI)"
 	@echo "make pnr-gate      gate-level tests of the synthesized and routed netlists (not in CI)"
 	@echo "make formal        formal proofs of the units at small sizes"
-	@echo "make coverage      line and branch coverage of the RTL and the cover points"
+	@echo "make coverage      line and branch coverage of the RTL, cover points, exclusion check"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
 	@echo "make campaign      full fault campaign on the dedicated build (not in CI)"
 	@echo "make soak          random top-level tests on SOAK_SEEDS new seeds from SOAK_FIRST (not in CI)"
@@ -155,6 +158,13 @@ mutants-draw:
 	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw UNITS='unit ...'" >&2; exit 1; }
 	$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --count $(MUTANT_COUNT) \
 	  $(addprefix --test ,$(MUTANT_TESTS)) $(UNITS)
+
+# A later draw appends rows and leaves every earlier row as it is. Its lines
+# and faults are picked by shuf from a byte stream made from the seed.
+mutants-draw-more:
+	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw-more UNITS='unit ...'" >&2; exit 1; }
+	$(PYTHON) dv/mutants/draw_mutants.py --later --seed $(MUTANT_SEED) --count $(MUTANT_COUNT) \
+	  $(if $(MUTANT_KIND),--kind $(MUTANT_KIND)) $(addprefix --test ,$(MUTANT_TESTS)) $(UNITS)
 
 # -----------------------------------------------------------------------------
 # Clean
