@@ -190,7 +190,16 @@ differ from the plan's text, and each has a test in the design review table.
   elements of all eight backgrounds still fit the 64-word ROM.
 * The controller sends the data of a register write only to unlocked
   wrappers, so a locked wrapper that refuses the SELECT never takes the data
-  into the register it selected before.
+  into the register it selected before. The serial wrapper also closes its
+  data path after a SELECT that it refused for the lock, until the next
+  accepted SELECT.
+* A WRAPPER_WRITE of CONTROL is sent over the control WDR, as WRAPPER_CONTROL
+  is, because CONTROL writes are never refused.
+* START is refused while any wrapper is locked, halted included, so a new
+  program never waits on the end of an element of the old one.
+* The sequencer's abort state yields to a registered preempt on entry and
+  does not wait for suspend to drop, so an abort does not lengthen a waiting
+  functional read.
 * A reset holds for at least two cycles.
 
 6 Reference
