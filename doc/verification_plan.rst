@@ -209,6 +209,16 @@ and fault detection by campaign_shared in ``make test`` and by the full
 campaign of ``make campaign`` on the dedicated build. campaign_gpd_pairs
 programs a gate program disturb on every ordered bit pair of one word.
 
+The ROM program's pulse settings are checked by dedicated_rom_nominal. A RAM
+program and system writes leave other widths and maximums in the wrappers,
+and the ROM run that follows must apply every program pulse for 512 cycles
+and every erase pulse for 65,536 cycles, give 16 program pulses a word and 4
+sector and 11 mass erases a macro, and leave the nominal values of the
+interface specification in the registers. The dedicated campaign
+(dedicated_campaign_share, dedicated_gpd_pairs, ``make campaign``) runs the
+ROM's words without NOMINAL from the instruction RAM at the scaled widths,
+and the shared replay writes the run's widths at NOMINAL.
+
 5 Cover points
 ==============
 
@@ -355,6 +365,19 @@ margin function, which Verilator does not count, and four defaults that no
 valid state reaches. The summary lists them, and a pragma without a reason
 or without its closing pragma fails the target.
 
+A pragma that no longer hides an unreachable item would go unnoticed, because
+Verilator builds no point for the lines it excludes. ``make coverage``
+therefore also runs an exclusion check. It copies the repository into the
+build folder with every pragma blanked to spaces, so that lines and columns
+stay in place, builds the unit testbench of each unit that holds an
+exclusion (address generator, background generator, controller, sequencer,
+decoder and diagnosis) from that copy, and runs their tests again. Every line
+and branch point between a pair of pragmas must exist in that build and have
+no hit. A pair that hides no point, a failed build or test, or a hit fails
+the target. The check takes the unit testbenches only, because a second pass
+over every test would double the run time. ``make coverage
+COVERAGE_CHECK=all`` runs it over every test.
+
 Each cover point is one or more cover statements, which
 ``dv/coverage_points.list`` names by file and label. Points 1, 2, 5 to 7, 10
 to 15, 18 and 19 are taken from the decoder, sequencer, diagnosis and
@@ -365,9 +388,7 @@ diagnosis unit testbenches. A failed build, a failing test, a missing data
 file, an unparsed data line, a failed call of verilator_coverage or a cover
 statement that no test counted fails the target.
 
-The last run of ``make coverage`` passed 237 tests and measured 99.1% of the
-line points (424 of 428) and 99.3% of the branch points (451 of 454), with
-all 19 cover points hit.
+The figures of the release run are given in section 11.
 
 8 Mutants
 =========
@@ -375,15 +396,26 @@ all 19 cover points hit.
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the repository and runs the test that the row names. A mutant is killed when
 the test fails, an assertion fires or the cycle watchdog ends the run. A
-build error or a wall-clock time-out is no kill. The table has 30 rows, drawn
-once by ``dv/mutants/draw_mutants.py`` and never redrawn. M13 and M28 are
-caught by sweep tests that step an abort or preempt from 6 cycles before to 3
-after a point measured in an undisturbed run, M11 by the preempt test at
-T_ACC 4, and M19 by the arbiter test at T_ACC 4. The line of M03 was removed
+build error or a wall-clock time-out is no kill.
+
+Rows M01 to M30 were drawn once by ``dv/mutants/draw_mutants.py`` with seed
+1, half on control lines. A row leaves the run only when it does not build
+or its line is gone, and later draws only add rows. ``make
+mutants-draw-more`` draws such rows over units already drawn. ``shuf`` picks
+each line and then its fault, reading a byte stream made from the seed, and
+lines that a row already names are left out. The line of M03 was removed
 when an abort that meets a preempted erase was changed to park the erase
-first, so M03 is reported as line gone and 29 rows run. M29, the controller's link reset counter counting up, is
-the one waived row. It is proved equivalent by eqy for N_MACROS 1 to 4 as
-part of ``make mutants``, and its waiver lapses when a proof does not pass.
+first, so M03 is reported as line gone. M31 was drawn by ``shuf`` with seed
+2 over the control lines of the 17 drawn units to take its place, so 30 of
+the 31 rows run.
+
+M13 and M28 are caught by sweep tests that step an abort or preempt from 6
+cycles before to 3 after a point measured in an undisturbed run. M11 is
+caught by the preempt test at T_ACC 4, M19 by the arbiter test at T_ACC 4,
+and M31 (the wrapper's refused flag set in every locked cycle) by the wrapper
+test. M29, the controller's link reset counter counting up, is the one waived
+row. It is proved equivalent by eqy for N_MACROS 1 to 4 as part of ``make
+mutants``, and its waiver lapses when a proof does not pass.
 
 9 Netlist sign-off
 ==================
@@ -417,3 +449,72 @@ element   dedicated The same two elements from a RAM program loaded over the
                     wrapper's registers and AHB reads including ERROR for a
                     missing macro.
 ========= ========= ==============================================================
+
+10 Soak
+=======
+
+``make soak`` runs the random top-level tests of both variants on new seeds,
+outside CI. It takes the tests of the two top-level test lists whose names
+match SOAK_TESTS (every shared top-level test, and the dedicated traffic,
+halt, system port, random program and random halt tests) and the longer runs
+and further T_ACC variants of ``dv/soak/soak.list``. Each runs once on each
+of SOAK_SEEDS seeds from SOAK_FIRST (40 from 1000 by default) instead of its
+registered seed, and tests that differ only in their seed run once. A run
+fails by the rules of section 1, on a TARGET line that reports FAIL, or on
+the time-out, and every failing run fails the target. The target prints one
+line per failing run and a table of runs and failing seeds per test.
+
+The soak runs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Design and seeds
+     - Runs
+     - Result
+   * - Before the sequencer and controller fixes of this release, seeds 1003 to 1039 (86 tests) and 1040 to 1069 (18 dedicated tests)
+     - 3,182 and 540
+     - Every run passed, except four that had compiled an unfinished testbench edit and pass on rerun. It found the START from the halted state fault and the left-out sweep read (design review, section 4)
+   * - Release RTL, seeds 2000 to 2004 (90 tests)
+     - 450
+     - Every run passed
+
+11 Release 1.0 sign-off
+=======================
+
+Every sign-off check of the requirements was run once for release 1.0 from a
+clean clone of the release's RTL. The CI targets ran through ``.ci/run``
+with an empty home folder and took 18 minutes. The table gives each check and
+its outcome.
+
+================== =========== =================================================
+Check              Where       Outcome
+================== =========== =================================================
+``make lint``      CI          Passed. Both builds clean
+``make test``      CI          Passed. 270 tests, 0 failed, no known failure
+``make elab``      CI          Passed. Both builds clean
+``make mutants``   CI          Passed. 29 of the 30 rows that run killed, M29 proved equivalent for N_MACROS 1 to 4
+``make formal``    CI          Passed. 23 of 23 jobs full proofs
+``make coverage``  CI          Passed. 270 tests, 99.3% of line points, 99.6% of branch points, 19 of 19 cover points, the 24 points behind the seven exclusions present and unhit
+``make synth``     Outside CI  Passed. Shared +1.400 ns, dedicated +1.410 ns of
+                               worst setup slack at the slow corner
+``make pnr``       Outside CI  Passed. Every net routed with no DRC and no
+                               negative setup or hold slack at either corner
+                               on both builds, 4 of 4 netlists proved equal to
+                               the RTL, 8 of 8 gate-level tests passed
+``make model``     Outside CI  Passed. Both models without error
+``make campaign``  Outside CI  Passed. 2,000 faults on the dedicated build,
+                               100.00% detected in every class
+``make soak``      Outside CI  Passed. 90 tests on seeds 2000 to 2004, 450 runs, 0 failed
+================== =========== =================================================
+
+The following were not run for the release. The full-size dedicated build
+was synthesized and timed but not laid out, because past 40,000 cells it is
+laid out with one macro port. The gate-level tests run without back-annotated
+delays, and timing is signed off by the router's static timing analysis at
+two corners. The formal proofs run at the small sizes of section 6, and the
+protocol models leave out what section 3 lists. No test ran on silicon or on
+a real flash macro. The fault campaign draws 2,000 single faults. It does
+not try fault pairs, and it does not sweep the fault parameters beyond the
+ranges of the flash model.

@@ -7,6 +7,10 @@ over-erased cells, logs failing addresses and data, and lets functional
 AHB-Lite reads preempt a running test within a fixed cycle bound. It is
 written in SystemVerilog for IHP SG13G2 at 64 MHz.
 
+This is release 1.0. Both variants have every feature of the requirements,
+every sign-off check of the release passed from a clean clone (section
+Release 1.0 below), and no known issue leads to data corruption or a hang.
+
 ## Block diagram
 
 ```
@@ -46,41 +50,51 @@ written in SystemVerilog for IHP SG13G2 at 64 MHz.
   resumes exactly where it stopped. The bound holds for a macro read access
   time (T_ACC) of 2 to 4 cycles, also when the read meets an abort or a
   link reset.
-- Shared variant: APB4 register block, one wrapper for up to four macros,
-  C register header in `sw/zmb_regs.h`.
+- Shared variant: APB4 register block, one wrapper for up to four macros.
 - Dedicated variant: controller with the ROM March and a 64-word instruction
   RAM, one serial wrapper per macro, system port with valid and ready. The
   ROM March programs every background of the 72-bit word and its inverse, so
-  every ordered pair of bits in a word is given opposite values.
+  every ordered pair of bits in a word is given opposite values. It writes
+  the range, mode and the nominal pulse widths and maximums of every wrapper
+  itself (NOMINAL instruction), so a ROM run does not depend on earlier RAM
+  programs or system writes. Register writes reach only unlocked wrappers,
+  and START is refused while any wrapper is locked.
+- C register headers: `sw/zmb_regs.h` for the APB block and `sw/zmb_sys.h`
+  for the system port commands, status word and instructions of the
+  dedicated variant.
 - Synchronous active-low reset of at least two cycles that ends every pulse
   within the macro protocol, and ERROR or PSLVERR for any transfer that meets
   it, an APB transfer whose setup phase met it included.
 
 ## Measured results
 
-Every figure below was measured by the make target named with it, on the
-small test geometry (4 sectors of 8 rows of 4 words) unless stated. L_idle is
-the idle functional read latency, T_ACC + 1 cycles.
+Every figure below was measured by the make target named with it, in the
+release run of that target, on the small test geometry (4 sectors of 8 rows
+of 4 words) unless stated. L_idle is the idle functional read latency,
+T_ACC + 1 cycles.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
 | Functional read under test, T_ACC 2 (L_idle = 3) | L_idle + 4 = 7 cycles | 6 cycles worst, shared and dedicated | `make test` (top_read_latency, dedicated_ahb_traffic) |
 | Functional read under test, T_ACC 3 (L_idle = 4) | 8 cycles | 7 cycles worst | `make test` (top_read_latency_tacc3) |
 | Functional read under test, T_ACC 4 (L_idle = 5) | 9 cycles | 9 cycles worst, shared and dedicated | `make test` (top_read_latency_tacc4, dedicated_ahb_traffic_tacc4) |
-| Functional read bound, proof on the shared top | L_idle + 4 | proved at T_ACC 2, 3 and 4, at T_HV 3, and with aborts | `make formal` (read_latency jobs) |
-| Functional read meeting a link reset (arbiter) | L_idle + 4 | 7, 8 and 9 cycles at T_ACC 2, 3 and 4 | `make test` (func_arbiter_link_reset_suspend_recovery) |
+| Functional read bound, proofs | L_idle + 4 | proved on both tops at T_ACC 2, 3 and 4, at T_HV 3 and at T_ACC 4 with T_HV 3, with aborts, and with link resets on the dedicated top. The added latency max(T_ACC, T_HV + 1) is proved at T_ACC 2 and 3 | `make formal` |
+| Functional read meeting a link reset (arbiter) | L_idle + 4 | 6, 7 and 8 cycles at T_ACC 2, 3 and 4 | `make test` (func_arbiter_link_reset_suspend_recovery and its T_ACC variants) |
 | Compare miss to error, ERR captured | 8 cycles | 3 cycles | `make test` (top_full_log) |
 | Read-only element | one read every T_ACC | one read every T_ACC at 2, 3 and 4 | `make test` (top_read_rate and its T_ACC variants) |
 | ROM March run time, one macro | 1.02 x model time | 1.0033 | `make test` (campaign_rom_run_time) |
-| ROM March run time, four macros, slowest per element | 1.02 x model time | 1.0039 | `make test` (dedicated_rom_run_time) |
-| Fault detection, 2,000 single faults | 98% | 100.00% in every class, shared and dedicated | `make test` (campaign_shared), `make campaign` |
+| ROM March run time, four macros, slowest per element | 1.02 x model time | 1.0041 | `make test` (dedicated_rom_run_time) |
+| Fault detection, 2,000 single faults, shared build | 98% | 100.00% in every class | `make test` (campaign_shared) |
+| Fault detection, 2,000 single faults, dedicated build | 98% | 100.00% in every class | `make campaign` |
 | Gate program disturb inside one word | every ordered bit pair | 5,112 of 5,112 pairs detected | `make test` (campaign_gpd_pairs) |
-| Line and branch coverage of the RTL | 90% | 99.1% of line points, 99.3% of branch points, 19 of 19 cover points | `make coverage` |
-| Mutants | every row killed or proved equivalent | 28 of 29 run rows killed, M29 proved equivalent, M03's line gone | `make mutants` |
-| Clock, full-size shared build | 64 MHz, slow corner | +0.615 ns worst setup slack, 31,173 cells, 6,170 flops, 525,829 um2 | `make synth` |
-| Clock, full-size dedicated build | 64 MHz, slow corner | +1.070 ns worst setup slack, 119,108 cells, 24,405 flops, 2,036,535 um2 | `make synth` |
-| Layout, shared build (full size), slow and fast corners | 64 MHz, setup and hold slack at least 0, every net routed, no DRC | setup +2.435 and +2.660 ns, hold +0.290 and +0.181 ns, 41,493 cells, 629,152 um2, 41,859 of 41,859 nets routed, 0 DRC | `make pnr` |
-| Layout, dedicated build (one macro port), slow and fast corners | as above | setup +3.273 and +3.922 ns, hold +0.311 and +0.177 ns, 50,224 cells, 791,282 um2, 50,367 of 50,367 nets routed, 0 DRC | `make pnr` |
+| Line and branch coverage of the RTL | 90% | 99.3% of line points (441 of 444), 99.6% of branch points (458 of 460), 19 of 19 cover points | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most two waived | 29 of the 30 rows that run killed, M29 proved equivalent (31 rows, M03's line gone) | `make mutants` |
+| Formal proofs | every job a full proof | 23 of 23 full proofs | `make formal` |
+| Protocol models | no error within five minutes | preempt 48,540 states in 36 s, result_stream 2,133 states in 1 s, no error | `make model` |
+| Clock, full-size shared build | 64 MHz, slow corner | +1.400 ns worst setup slack, 31,190 cells, 6,170 flops, 525,060 um2 | `make synth` |
+| Clock, full-size dedicated build | 64 MHz, slow corner | +1.410 ns worst setup slack, 119,260 cells, 24,413 flops, 2,037,649 um2 | `make synth` |
+| Layout, shared build (full size), slow and fast corners | 64 MHz, setup and hold slack at least 0, every net routed, no DRC | setup +2.429 and +2.658 ns, hold +0.277 and +0.180 ns, 41,091 cells, 628,503 um2, 41,457 of 41,457 nets routed, 0 DRC | `make pnr` |
+| Layout, dedicated build (one macro port), slow and fast corners | as above | setup +3.607 and +4.059 ns, hold +0.298 and +0.177 ns, 50,541 cells, 793,032 um2, 50,684 of 50,684 nets routed, 0 DRC | `make pnr` |
 | Netlists equal to the RTL | every synthesized and routed netlist | 4 of 4 proved | `make pnr` (pnr-equiv) |
 | Gate-level test and reset from unknown state | every netlist | 8 of 8 passed | `make pnr` (pnr-gate) |
 
@@ -89,10 +103,32 @@ words) with the slow-corner library (1.08 V, 125 C), and the slack is the
 worse of the ideal-clock figure and synthesis's layout estimate. Layout uses
 the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners.
 
-The worst functional read latency by test state at the address phase
-(`make test`, top_read_latency, T_ACC 2) is 6 cycles in a test read, a
-program pulse, a soft-program pulse, an erase pulse and a verify sweep, and 5
-in a recovery, with a parked erase and between ops ("idle" in the log).
+## Release 1.0
+
+The sign-off checks of the release were each run once from a clean clone of
+the release's RTL. The table below lists them with their outcome.
+
+| Check | Make target | Where it runs | Outcome |
+|---|---|---|---|
+| Lint, Verilator `-Wall` and slang, both builds | `make lint` | CI | Passed. Both builds clean |
+| Unit, top-level and campaign tests, targets measured | `make test` | CI | Passed. 270 tests, 0 failed, no known failure |
+| Elaboration check, both builds | `make elab` | CI | Passed. Both builds clean |
+| Mutants and the waiver proof | `make mutants` | CI | Passed. 29 of the 30 rows that run killed, M29 proved equivalent for N_MACROS 1 to 4 |
+| Formal proofs | `make formal` | CI | Passed. 23 of 23 jobs full proofs |
+| Coverage, cover points and exclusion check | `make coverage` | CI | Passed. 270 tests, 99.3% of line points, 99.6% of branch points, 19 of 19 cover points, the 24 points behind the seven exclusions present and unhit |
+| Full-size synthesis and timing | `make synth` | outside CI | passed, figures above |
+| Layout, equivalence and gate-level tests | `make pnr` | outside CI | passed, figures above |
+| Protocol models | `make model` | outside CI | passed |
+| Full fault campaign, dedicated build | `make campaign` | outside CI | passed, 2,000 faults, 100.00% |
+| Random top-level tests on new seeds | `make soak` | outside CI | Passed. 90 tests on seeds 2000 to 2004, 450 runs, 0 failed |
+
+The following were not run for this release: layout of the full-size
+dedicated build (past 40,000 cells it is laid out with one macro port, see
+Layout), gate-level simulation with back-annotated delays (the gate-level
+tests run without timing, and timing is signed off by the router's static
+analysis), formal proofs at full size (the proofs run at small sizes), and
+any test on silicon or on a real flash macro (the macro is the testbench
+model of `doc/flash_model.rst`).
 
 ## Layout
 
@@ -101,43 +137,45 @@ flow on IHP SG13G2 at 64 MHz, at the slow and fast corners, from one
 configuration (`pnr/config.mk`) and the constraints of `syn/zmb.sdc`. It then
 proves the synthesized and routed netlists equal to the RTL and runs the
 gate-level tests on both. The shared build is laid out whole at full size.
-The dedicated build has 119,108 cells at full size, past the 40,000 at which
+The dedicated build has 119,260 cells at full size, past the 40,000 at which
 a block is laid out reduced, so it is laid out with one macro port
-(N_MACROS = 1) at the full macro geometry, 38,284 cells at synthesis. Every
+(N_MACROS = 1) at the full macro geometry, 38,466 cells at synthesis. Every
 unit is present, and only the per-macro wrappers and links are fewer. The
 builds are listed in `pnr/builds.mk`. Layout runs outside CI.
 
 ## Known issues
 
 Each item below is also listed, with its reason, in `dv/known_issues.list`.
-No test fails in `make test`.
+No test fails in `make test`, and none of the items is a release blocker:
+none corrupts data, hangs, or leaves a feature out.
 
 | Item | State |
 |---|---|
-| ROM pulse settings | The ROM March runs with the pulse widths and maximums held in each wrapper, which reset to the nominal values, because the 64-word ROM has no room for their writes. |
-| Full-size dedicated timing | The full-size dedicated build is timed by synthesis only (+1.070 ns). Layout runs it with one macro port. |
-| Formal | The read latency and watchdog proofs take the shared top only. The dedicated top is checked by simulation. |
-| Coverage exclusions | A coverage pragma in the RTL that no longer hides an unreachable item goes unnoticed. The summary lists the seven exclusions with their reasons. |
+| Full-size dedicated timing | The full-size dedicated build is timed by synthesis only (+1.410 ns). Layout runs it with one macro port. |
 | Reset length | The specification requires a reset of at least two cycles. A one-cycle reset from unknown power-up state leaves held macro pins unknown. |
-| Mutant draw | The mutant lines were drawn by the draw script from a fixed seed, not with shuf. |
-| Mutant M03 | Its line was removed by the abort fix, so 29 of the 30 rows run. |
+| Mutant draw | The first 30 rows were drawn by the draw script from a fixed seed, not with shuf. Later rows, from M31, are drawn with shuf. |
+| Mutant M03 | Its line was removed by the abort fix. M31, drawn later, takes its place, so 30 of the 31 rows run. |
+| Coverage exclusions | The exclusion check of `make coverage` runs only the unit testbenches of the units that hold exclusions, so a pragma whose item only another testbench reaches goes unnoticed. |
 
 ## Directory layout
 
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, one module a file, and the file lists `shared.f` and `dedicated.f` |
-| `sw/` | C register header of the shared variant |
+| `sw/` | C register headers of both variants |
 | `dv/unit/` | Unit testbenches |
-| `dv/tb/` | Top-level testbench of the shared variant and its reference model |
+| `dv/tb/` | Top-level testbench of the shared variant, its reference model and the C driver test |
+| `dv/tb_dedicated/` | Top-level testbench of the dedicated variant |
 | `dv/campaign/` | ROM March run time and fault campaign |
 | `dv/model/` | Flash macro model |
 | `dv/protocol/` | Protocol models (Murphi) |
 | `dv/mutants/` | Mutant table and scripts |
-| `doc/` | Specification, design notes, verification plan, review table |
+| `dv/soak/` | Longer random runs of the soak |
 | `dv/gate/` | Gate-level testbenches of the layout builds |
+| `doc/` | Specification, design notes, verification plan, review table |
 | `syn/` | Timing constraints and synthesis report reader |
 | `pnr/` | Layout builds, settings and report |
+| `formal/` | Formal jobs and their property harnesses |
 | `tools/` | Every tool-specific command, and the tool versions |
 
 ## Use
@@ -149,12 +187,13 @@ versions, and which tool runs each step, are listed in `tools/README.rst`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make test` | Every unit and top-level test, with the targets measured |
+| `make test` | Every unit and top-level test, with the targets measured, after the header build check (`make sw-check`) |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The committed mutant table against its tests, and the equivalence proof of the waived row |
-| `make formal` | Formal proofs of the units at small sizes |
-| `make coverage` | Line and branch coverage of the RTL over every test, and the cover points |
+| `make formal` | Formal proofs at small sizes |
+| `make coverage` | Line and branch coverage of the RTL over every test, the cover points and the exclusion check |
 | `make synth` | Full-size synthesis and timing of each shipped build (not in CI) |
 | `make pnr` | Layout of both builds at two corners, equivalence and gate-level tests (not in CI); `pnr-layout`, `pnr-report`, `pnr-equiv` and `pnr-gate` run the steps |
 | `make model` | Protocol models (not in CI, needs the Debian package rumur) |
 | `make campaign` | The full fault campaign on the dedicated build (not in CI) |
+| `make soak` | The random top-level tests on SOAK_SEEDS new seeds from SOAK_FIRST (not in CI) |
