@@ -1021,3 +1021,670 @@ ended, even when the wrapper has already finished it.
 * A busy watchdog timeout ends the command at once with end code TIMEOUT,
   without waiting for busy low, so the controller's wait on that wrapper
   ends. The next access to that macro waits for busy low.
+
+Scan and repair block
+=====================
+
+12 Overview
+===========
+
+The scan and repair block gives a tester access to the scan chains of
+several cores and to the repair registers of the chip's SRAMs through one
+packet bus, and keeps SRAM repairs in an eFuse array. Packets enter at
+``i_sn_valid`` and ``i_sn_data``, pass a daisy chain of nodes, and leave at
+``o_sn_valid`` and ``o_sn_data``. The reference top
+``zmb_scan_repair_top`` places the nodes in this order:
+
+============== ============ ================================================
+Position       Node address Node
+============== ============ ================================================
+1              0            Register node of the repair controller
+2              1            Repair chain node (scan node of one chain)
+3 to N_CORES+2 2 + i        Scan node of core i
+============== ============ ================================================
+
+Every node registers the bus, so the top adds N_CORES + 2 cycles from input
+to output. The repair controller loads the repair chain from the fuses after
+the block reset (autoload) and writes new repairs into the fuses (PROGRAM).
+The cores, the SRAMs and the eFuse macro are outside the block.
+
+One clock ``i_clk`` runs the block. There are two synchronous active-low
+resets: ``i_rst_n``, the block reset, and ``i_sn_rst_n``, the network reset.
+The flash BIST engine and this block share no port. Cycle conventions are
+those of section 1: a word is *at the input* of a node in the cycle in which
+it is on the node's ``i_sn_data`` with ``i_sn_valid`` high, and *at the
+output* in the cycle in which it is on ``o_sn_data`` with ``o_sn_valid``
+high. A word at the input in cycle *n* is at the output in cycle *n + 1*.
+
+12.1 Parameters
+---------------
+
+The top takes the parameters below. The full-size build uses the defaults.
+
+================ ======= ====================================================
+Parameter        Default Meaning
+================ ======= ====================================================
+BUS_WIDTH        16      Bus lanes: 8, 16 or 32
+N_CORES          4       Core scan nodes, 1 to 61
+MAX_CHAINS       16      Chains of each core node, 1 to 32
+N_SRAMS          32      Repair registers on the chain, at least 1
+SRAM_REPAIR_BITS 27      Bits of one repair register
+FUSE_BITS        2048    Fuses of the eFuse macro, 64 to 65,535
+T_FUSE_ACC       4       Fuse read access time in cycles, 1 to 8
+WATCHDOG_LIMIT   1024    Busy watchdog of the fuse port in cycles, at least 2
+================ ======= ====================================================
+
+CHAIN_BITS, the repair chain length, is N_SRAMS x SRAM_REPAIR_BITS and must
+be below 65,536. HW = 32 / BUS_WIDTH is the number of bus words of a 32-bit
+word.
+
+12.2 Ports
+----------
+
+The top has the ports below. Core ports are packed arrays indexed by core.
+
+=============================== === =============================================
+Port                            Dir Meaning
+=============================== === =============================================
+i_clk                           in  Clock
+i_rst_n                         in  Block reset, active low
+i_sn_rst_n                      in  Network reset, active low
+i_sn_valid                      in  Bus word valid
+i_sn_data[BUS_WIDTH-1:0]        in  Bus word
+o_sn_valid                      out Bus word valid, N_CORES + 2 cycles later
+o_sn_data[BUS_WIDTH-1:0]        out Bus word
+o_sn_error                      out Network error state (section 13.3)
+o_core_scan_enable[N_CORES-1:0] out Scan enable of each core
+o_core_shift[N_CORES-1:0]       out Shift enable, one cycle per shift
+o_core_capture[N_CORES-1:0]     out Capture strobe, one cycle
+o_core_update[N_CORES-1:0]      out Update strobe, one cycle
+o_core_scan_in[i][c]            out Scan-in bit of chain c of core i
+i_core_scan_out[i][c]           in  Scan-out bit (chain tail) of chain c of core i
+o_sram_repair[s][26:0]          out Repair pins of SRAM s (section 17.1)
+o_fuse_addr[15:0]               out Fuse address (section 18)
+o_fuse_read                     out Fuse word read strobe
+o_fuse_margin                   out Margin read select
+i_fuse_rdata[31:0]              in  Fuse word read data
+o_fuse_prog_en                  out Program enable
+o_fuse_pulse                    out Program pulse
+i_fuse_busy                     in  Fuse macro busy
+o_repair_valid                  out The repair chain holds the applied session
+o_repair_error                  out The autoload ended without a usable repair
+=============================== === =============================================
+
+A core shifts all its chains by one bit at each rising edge at which its
+shift enable is high: the chain takes ``o_core_scan_in`` at its head and
+shows its new tail on ``i_core_scan_out`` after that edge. Capture and
+update are clock enables of the core's own capture and update registers.
+
+12.3 Nodes as units
+-------------------
+
+An integrator may place nodes on its own. Both nodes take BUS_WIDTH and
+NODE_ADDRESS (0 to 62) and the bus ports ``i_sn_valid``, ``i_sn_data``,
+``i_sn_error``, ``o_sn_valid``, ``o_sn_data`` and ``o_sn_error``, with one
+reset ``i_rst_n`` that the top drives with the AND of its two resets.
+``i_sn_error`` of the first node is tied low.
+
+``zmb_sn_scan_node`` also takes MAX_CHAINS and has the chain ports
+``o_scan_enable``, ``o_shift``, ``o_capture``, ``o_update``,
+``o_scan_in[MAX_CHAINS-1:0]`` and ``i_scan_out[MAX_CHAINS-1:0]`` of one core.
+
+``zmb_sn_reg_node`` has a register port to one instrument. The instrument's
+read data must be combinational from its flops, because it is taken in the
+cycle of the read.
+
+==================== === ======================================================
+Port                 Dir Meaning
+==================== === ======================================================
+o_reg_write          out Write strobe, one cycle
+o_reg_read           out Read strobe, one cycle
+o_reg_addr[7:0]      out Register offset from 0x0100
+o_reg_wdata[31:0]    out Write data, with o_reg_write
+i_reg_rdata[31:0]    in  Read data of o_reg_addr, combinational
+i_reg_hit            in  o_reg_addr is a register that allows the access
+==================== === ======================================================
+
+13 Packets
+==========
+
+The bus carries bus words qualified by valid. The tester may lower valid
+anywhere, also inside a packet, and the words of a packet need not be
+consecutive. No node ever stalls the bus. After either reset the first valid
+word is the first word of a header, and every packet is a header followed by
+its payload. A 32-bit value (header, address word, data word) is sent as HW
+bus words, least significant part first.
+
+13.1 Header
+-----------
+
+A header is one 32-bit value with the fields below.
+
+===== ====== ================================================================
+Bits  Field  Meaning
+===== ====== ================================================================
+3:0   type   Packet type (table below)
+9:4   addr   Node address, 63 is broadcast
+25:10 count  Count, meaning by type
+31:26 check  Header check
+===== ====== ================================================================
+
+The check is a CRC-6 with polynomial x^6 + x + 1. Its register starts at
+zero and takes header bits 0 to 25 in that order, and its final value is
+stored with its most significant bit in header bit 26. It detects every
+single and double bit error of the header.
+
+The packet types and their payload lengths in bus words are listed below.
+FRAME_WORDS is the node register of section 15.
+
+==== ======= ========================= ======================================
+Code Type    Payload bus words         Payload
+==== ======= ========================= ======================================
+1    WRITE   (count + 1) x HW          Address word, then count data words
+2    READ    (count + 1) x HW          Address word, then count placeholders
+3    SCAN    count x FRAME_WORDS       count frames
+4    CAPTURE count                     Filler words that time the window
+5    UPDATE  count                     Filler words
+==== ======= ========================= ======================================
+
+Codes 0 and 6 to 15 are reserved. The address word of WRITE and READ holds
+the register address in bits 15:0 and the increment flag in bit 16. Bits
+31:17 are ignored. With the increment flag set the address grows by one
+after each data word, modulo 65,536, and otherwise every data word goes to
+the same register. The address field of a SCAN header is ignored, and
+tester software sends 63.
+
+13.2 Framing
+------------
+
+Every node tracks the packets of its own copy of the stream, so all nodes
+agree on every boundary. A node decodes the header in the cycle in which the
+header's last bus word is at its input, and the first payload word may
+follow in the next cycle. The payload length is fixed by the header and, for
+SCAN, by the node's FRAME_WORDS. A packet of zero payload words is followed
+directly by the next header. A node that is not addressed by a packet
+forwards it unchanged and still counts its words.
+
+13.3 Error state
+----------------
+
+A header with a wrong check or a reserved type puts the node into its error
+state. Every node decodes the same header, so all nodes enter the state at
+the same word of the stream. In the error state a node forwards every word
+unchanged, interprets nothing, drives its chain controls low (scan enable
+included) and writes and reads no register. The state is left only by a
+reset. ``o_sn_error`` of a node is the registered OR of its ``i_sn_error``
+and its error state, so at the top ``o_sn_error`` rises in the cycle in
+which the failing header's last word is at ``o_sn_data``, and stays high
+until a reset.
+
+14 Register access
+==================
+
+A WRITE or READ addressed to a node (or a WRITE sent to 63) acts on that
+node's registers. A data word is written at the edge that ends the cycle in
+which its last bus word is at the node's input, so the register holds the
+new value from the next cycle on. A READ takes the register value in the
+cycle in which the first bus word of a placeholder is at the node's input
+and replaces the placeholder's bus words with that value as they pass, so a
+register read returns within the packet that asks for it. Reads have no
+side effect.
+
+A write is refused, changes nothing, and sets WRITE_REFUSED in the node's
+STATUS when the address is unmapped, the register is read-only, or the
+value breaks a rule of section 15. A read of an unmapped address returns 0
+and is not refused. A READ sent to 63 is passed unchanged by every node and
+sets READ_REFUSED in every node.
+
+In the register node, addresses 0x0100 to 0x01FF belong to the instrument.
+The node presents offset ``addr - 0x0100`` on ``o_reg_addr``. A write gives
+``o_reg_write`` in the cycle in which the data word's last bus word is at the
+node's input, with the whole word on ``o_reg_wdata``. A read gives
+``o_reg_read`` in the cycle in which the placeholder's first bus word is at
+the input and takes ``i_reg_rdata`` in that cycle. ``i_reg_hit`` low
+refuses a write (WRITE_REFUSED) and makes a read return 0. Addresses from
+0x0200 up are unmapped.
+
+15 Node registers
+=================
+
+Every node has the registers below at 0x0000 to 0x00FF. Scan-node
+registers are unmapped in a register node. Bits above a field are ignored on
+write and read as 0. All registers are cleared to their reset values by
+either reset.
+
+====== =========== ==== ======= ==================================================
+Addr   Name        Node Access  Meaning
+====== =========== ==== ======= ==================================================
+0x0000 ID          all  RO      Kind, node address, MAX_CHAINS, BUS_WIDTH
+0x0001 STATUS      all  RW1C    Sticky status bits
+0x0002 FRAME_WORDS all  RW      Bus words of a SCAN frame, 1 to 255, reset 1
+0x0003 ENABLE      scan RW      Bit 0: the node takes part in SCAN, CAPTURE and
+                                UPDATE, reset 0
+0x0004 SLOT        scan RW      Slot word, lane and chain count, reset word 0,
+                                lane 0, 1 chain
+0x0005 CAPTURE_AT  scan RW      Payload word of the capture strobe, bits 15:0,
+                                reset 0
+====== =========== ==== ======= ==================================================
+
+ID holds the kind in bits 7:0 (1 register node, 2 scan node), the node
+address in bits 13:8, MAX_CHAINS in bits 23:16 (0 in a register node) and
+BUS_WIDTH in bits 31:24.
+
+SLOT holds the slot word (bits 7:0), the slot lane (bits 15:8) and the chain
+count CHAINS (bits 23:16). A SLOT write is refused when CHAINS is 0 or above
+MAX_CHAINS, or when lane + CHAINS is above BUS_WIDTH. A FRAME_WORDS write of
+0 is refused. The slot word is not checked against FRAME_WORDS when either is
+written, because the two are often written in separate packets.
+
+STATUS has these bits, each set by its event and cleared by writing 1 to it.
+A write to STATUS is never refused.
+
+=== ============== ============================================================
+Bit Name           Set when
+=== ============== ============================================================
+0   WRITE_REFUSED  A write to this node was refused
+1   READ_REFUSED   A READ was sent to the broadcast address
+2   CAPTURE_SHORT  A CAPTURE for this enabled node had fewer than
+                   CAPTURE_AT + 2 payload words
+3   SLOT_OUTSIDE   A SCAN of one frame or more found this enabled node's slot
+                   word not below FRAME_WORDS
+=== ============== ============================================================
+
+16 Scan, capture and update
+===========================
+
+16.1 Scan
+---------
+
+FRAME_WORDS must be equal in every node, so it is written by broadcast. A
+SCAN packet of count frames has count x FRAME_WORDS payload words, and the
+position of a word in its frame counts its valid payload words modulo
+FRAME_WORDS. An enabled scan node owns lanes SLOT_LANE to
+SLOT_LANE + CHAINS - 1 of word SLOT_WORD of every frame. Chain c uses lane
+SLOT_LANE + c.
+
+In the cycle in which its slot word is at its input, the node raises
+``o_shift`` for that cycle only and drives ``o_scan_in[c]`` with the word's
+lane for each chain c below CHAINS, and with 0 for the other chains. At the
+end of the same cycle it registers the word for its output with each of its
+lanes replaced by ``i_scan_out[c]`` of that cycle, which is the chain's tail
+before this shift. So the bit returned in frame k is the bit that the
+frame's own shift moves out of the chain, and a load of L frames into a
+chain of L flops returns its previous content, tail first. Every enabled
+node shifts exactly once per frame of every SCAN packet and never at any
+other time. Lanes outside the slot pass unchanged. Chains keep their state
+between packets, so a long load can span several SCAN packets.
+
+``o_shift`` is the only chain control that is combinational from the bus
+input, because a shift must act on the tail that is returned in the same
+frame. An enabled node whose slot word is not below FRAME_WORDS takes no
+part in a SCAN packet and sets SLOT_OUTSIDE.
+
+16.2 Capture
+------------
+
+Scan enable is high in an enabled node outside its capture window, and low
+in a node that is not enabled. A CAPTURE packet for an enabled node lowers
+``o_scan_enable`` in the cycle in which payload word 0 is at the node's
+output, raises ``o_capture`` for one cycle while payload word CAPTURE_AT is
+at the output, and raises ``o_scan_enable`` again in the cycle in which the
+last payload word is at the output. Stall cycles widen the window and never
+repeat the strobe. With fewer than CAPTURE_AT + 2 payload words the window
+opens and closes but no strobe is given, and CAPTURE_SHORT is set. A packet
+of 0 or 1 words has no window.
+
+16.3 Update
+-----------
+
+An UPDATE packet for an enabled node raises ``o_update`` for one cycle while
+payload word 0 is at the node's output. An UPDATE of count 0 gives no
+strobe.
+
+17 Repair chain
+===============
+
+17.1 Repair registers
+---------------------
+
+Each SRAM has a repair register of SRAM_REPAIR_BITS bits with a shift stage
+and an update stage. The update stage drives the SRAM's repair pins, laid
+out as below, and both stages reset to zero, which repairs nothing.
+
+===== ======= ==============================================================
+Bits  Field   Meaning
+===== ======= ==============================================================
+0     row0_en Spare row 0 replaces row0
+9:1   row0    Row address
+10    row1_en Spare row 1 replaces row1
+19:11 row1    Row address
+20    col_en  The spare column replaces col
+26:21 col     Column address
+===== ======= ==============================================================
+
+The shift stages form one chain. Bits enter at bit SRAM_REPAIR_BITS - 1 of
+SRAM N_SRAMS - 1, move toward bit 0, pass from SRAM s to SRAM s - 1, and
+leave at bit 0 of SRAM 0, the tail. The chain image is numbered in the order
+in which bits leave the tail, so image bit i is bit i mod SRAM_REPAIR_BITS of
+SRAM i / SRAM_REPAIR_BITS. A load shifts image bit 0 in first. Capture
+copies every update stage into its shift stage, update copies every shift
+stage into its update stage, and clear zeroes every shift stage. Only an
+update changes the repair pins, so the chain can be shifted while the SRAMs
+are in use.
+
+17.2 Ownership
+--------------
+
+The chain has one owner at a time. The controller owns it during the
+autoload, LOAD and PROGRAM. The repair chain node (address 1, one chain,
+lane as set in its SLOT) owns it only while the tester holds access, from
+the cycle after the CHAIN_ACCESS write takes effect to the cycle after the
+CHAIN_RELEASE write takes effect. While the tester holds access the node's
+shift, capture and update act on the chain and its scan-out is the chain's
+tail. At any other time they are dropped, the node's scan-out reads 0, and
+a dropped shift, capture or update sets DROPPED in the controller's STATUS.
+The register node is first on the bus, so a packet sent right after the
+command's write already meets the new owner.
+
+18 Fuse port
+============
+
+The eFuse macro holds FUSE_BITS fuses. It is read as 32-bit words, word w
+holding fuses 32w to 32w + 31 with fuse 32w in bit 0, and fuses above
+FUSE_BITS - 1 read 0. An unblown fuse reads 0. A read with the margin select
+reads a fuse as 1 only when it is fully blown. A fuse is blown by program
+pulses, one fuse at a time.
+
+The controller keeps to these rules, and the testbench macro model reports
+any break of them as a protocol error.
+
+* A read raises ``o_fuse_read`` for one cycle, with the word's first fuse
+  address on ``o_fuse_addr`` (bits 4:0 zero) and the margin select on
+  ``o_fuse_margin``. The data is valid on ``i_fuse_rdata`` T_FUSE_ACC cycles
+  after the strobe's cycle. Address and margin are held until then, and the
+  next strobe comes no earlier than the cycle after, so words can be read one
+  every T_FUSE_ACC + 1 cycles.
+* A pulse raises ``o_fuse_pulse`` for PULSE_WIDTH cycles with the fuse
+  address on ``o_fuse_addr``, held through the pulse. ``o_fuse_prog_en``
+  must have been high for at least PROG_SETUP cycles before the pulse's first
+  cycle, and it falls no earlier than PROG_HOLD cycles after the last pulse
+  and never during one. Reads are allowed while the program enable is high.
+* The macro holds ``i_fuse_busy`` high during a pulse and for its recovery
+  after it. No read or pulse starts while busy is high. If busy stays high for
+  WATCHDOG_LIMIT cycles of a wait, the watchdog ends the command with
+  BUSY_TIMEOUT and lowers the program enable at once.
+* Every fuse address is below FUSE_BITS, and no address ever wraps.
+
+19 Fuse sessions
+================
+
+The fuses hold a list of sessions packed from fuse 0 upward without gaps. A
+session is a 32-bit header, a payload of length fuses, and a 16-bit CRC.
+Each session holds one complete chain image.
+
+19.1 Header
+-----------
+
+Header bit i is fuse start + i.
+
+===== ====== ===============================================================
+Bits  Field  Meaning
+===== ====== ===============================================================
+7:0   marker 0xA5
+23:8  length Payload fuses
+31:24 check  CRC-8 of bits 23:0
+===== ====== ===============================================================
+
+The check is a CRC-8 with polynomial x^8 + x^2 + x + 1, register starting at
+zero, fed with header bits 0 to 23 in order and stored with its most
+significant bit in bit 24. A header passes when its marker and check are
+right and the whole session, start + 48 + length, fits in FUSE_BITS.
+
+The CRC-16 has polynomial x^16 + x^12 + x^5 + 1 and a register that starts
+at all ones. It takes the header and payload fuses in address order and is
+stored with its most significant bit in the first of the 16 fuses after the
+payload, so the register is zero after the whole session.
+
+19.2 Payload
+------------
+
+The payload is a list of 9-fuse tokens. The first fuse of a token is its
+kind and the next 8 hold a value, least significant bit first.
+
+==== ======= ==============================================================
+Kind Token   Value
+==== ======= ==============================================================
+1    Run     n - 1 for a run of n zero image bits, n from 1 to 256
+0    Literal The next image bits in order, 8 of them, or the bits left at
+             the end of the image with the unused value fuses 0
+==== ======= ==============================================================
+
+The encoder starts at image bit 0 and repeats: at a 0 bit it writes a run
+of every zero up to the next 1, the end of the image or 256 bits, and at a 1
+bit it writes a literal. A payload decodes correctly when its length is a
+multiple of 9, no run passes the end of the image, and its tokens give
+exactly CHAIN_BITS image bits.
+
+19.3 List end
+-------------
+
+The list ends without error at a header that reads all zero, or where fewer
+than 32 fuses remain (LIST_FULL). A header that fails its check also ends
+the list, because the start of the next session is not known; this is a
+header error. The end of the programmed fuses (FUSE_END) is the start of the
+header that ended the list, or FUSE_BITS minus the fuses left.
+
+20 Repair controller
+====================
+
+20.1 Autoload and LOAD
+----------------------
+
+After the block reset ends, the controller runs the autoload without a
+command. LOAD runs the same sequence. ``o_repair_valid`` is low from the
+start of either until its end.
+
+1. The check pass reads the list in order. A session passes when its header
+   passes, its CRC register ends at zero and its payload decodes correctly.
+   The pass keeps the start of the last session that passes and counts the
+   sessions that pass and fail.
+2. The apply pass clears the shift stages, reads the last passing session
+   again and shifts its image into the chain, one bit a cycle, exactly
+   CHAIN_BITS bits. It checks the CRC and the decode again. If either fails,
+   it clears the shift stages and runs once more (APPLY_RERUN). With no
+   passing session there is no apply pass and the chain stays cleared.
+3. The controller gives one update, sets FUSE_END and raises
+   ``o_repair_valid``.
+
+The outcome is given in the table below. Earlier sessions are never merged
+with the applied one.
+
+========================================= ============ ============== ======================
+Case                                      RESULT       o_repair_error STATUS bits
+========================================= ============ ============== ======================
+Last passing session applied              OK           0              FALLBACK when a later
+                                                                      session failed
+No passing session                        OK           0              NO_SESSION
+Apply pass failed twice                   APPLY_FAILED 1              APPLY_RERUN; cleared
+                                                                      chain applied
+Watchdog                                  BUSY_TIMEOUT 1              cleared chain applied
+========================================= ============ ============== ======================
+
+HEADER_ERROR and LIST_FULL report how the list ended. LOADED is set when
+the check pass reached the end of the list without a header error or
+timeout, and PROGRAM needs it. A LOAD start clears DROPPED.
+
+A session cut by a reset before its CRC is complete fails its CRC and is
+skipped. A session cut inside its header fails its header check, so every
+later autoload ends the list there and PROGRAM is refused from then on.
+
+20.2 PROGRAM
+------------
+
+PROGRAM writes the repair that the update stages hold as a new session at
+FUSE_END. It is refused before any pulse, with the first reason that applies
+in this order: the tester holds chain access (REFUSED_CHAIN_HELD), KEY does
+not hold 0xF05EC0DE (REFUSED_KEY), LOADED is clear (REFUSED_NOT_LOADED),
+DROPPED is set (REFUSED_DROPPED). KEY is cleared by every PROGRAM write.
+
+The controller then captures the update stages into the shift stages and
+rotates the chain three times, feeding its tail back to its head:
+
+1. The size pass encodes the image to find the payload length. An all-zero
+   image is refused (REFUSED_EMPTY), and so is a session that does not fit in
+   FUSE_BITS - FUSE_END fuses (REFUSED_NO_ROOM).
+2. The program pass raises the program enable and gives one pulse to every
+   fuse that holds a 1, header first, then payload, then CRC, in address
+   order. The chain is stalled while a pulse runs.
+3. The verify pass reads the session back at margin and compares every fuse.
+   A fuse that reads 0 where the session has a 1 gets another pulse and is
+   read again, up to MAX_PULSES pulses in all. A fuse still 0 ends the
+   command with FUSE_NOT_BLOWN, and a fuse that reads 1 where the session has
+   a 0 ends it with FUSE_UNEXPECTED. Either way FAIL_ADDR holds the fuse
+   address.
+
+At the end the program enable falls and FUSE_END moves past the session
+whether or not it passed, because its fuses can no longer be used. The
+session is not applied to the chain, because the update stages already hold
+it. The chain holds the same image after the three rotations.
+
+20.3 Other commands
+-------------------
+
+READ_FUSE reads the word given in COMMAND bits 31:16, at margin when bit 4
+is set, into FUSE_DATA; a word past the last one is refused
+(REFUSED_ADDRESS). CHAIN_ACCESS and CHAIN_RELEASE give and take back the
+tester's chain access (section 17.2) and end at once with OK. A code not in
+the table is refused (REFUSED_UNKNOWN).
+
+A command takes effect in the cycle after its write. One command runs at a
+time. A command written while another runs, or during the autoload, is
+ignored: it sets CMD_REFUSED and leaves RESULT and the running command as
+they are. LOAD and PROGRAM are refused while the tester holds chain access.
+
+20.4 Registers
+--------------
+
+The controller's registers are at 0x0100 + offset in the register node.
+Writes to read-only registers are refused by the node.
+
+====== =========== ====== ======================================================
+Offset Name        Access Meaning
+====== =========== ====== ======================================================
+0x00   COMMAND     RW     Bits 3:0 code, bit 4 margin, bits 31:16 word address;
+                          reads the last command accepted
+0x01   STATUS      RO     Status bits (table below)
+0x02   RESULT      RO     Bits 7:0 result of the last command or autoload,
+                          bits 11:8 its command code
+0x03   SESSIONS    RO     Bits 7:0 sessions passed, 15:8 failed, 31:16 start
+                          of the applied session
+0x04   FUSE_END    RO     Bits 15:0 end of the programmed fuses
+0x05   FAIL_ADDR   RO     Bits 15:0 failing fuse of the last PROGRAM
+0x06   FUSE_DATA   RO     Word of the last READ_FUSE
+0x07   KEY         WO     Program key, reads 0
+0x08   PULSE_WIDTH RW     Bits 15:0 pulse width in cycles, reset 320
+0x09   PROG_TIMING RW     Bits 15:0 PROG_SETUP, 31:16 PROG_HOLD, reset 16 each
+0x0A   MAX_PULSES  RW     Bits 3:0, 1 to 15, 0 counts as 1, reset 8
+====== =========== ====== ======================================================
+
+The STATUS bits are listed below. DROPPED and CMD_REFUSED are sticky.
+CMD_REFUSED is cleared when a command is accepted.
+
+========= ============ ==========================================================
+Bit       Name         Meaning
+========= ============ ==========================================================
+0         BUSY         A command or the autoload runs
+1         REPAIR_VALID Copy of o_repair_valid
+2         REPAIR_ERROR Copy of o_repair_error
+3         CHAIN_ACCESS The tester holds chain access
+4         DROPPED      A strobe of the repair chain node was dropped
+5         NO_SESSION   The last autoload found no passing session
+6         FALLBACK     A session after the applied one failed
+7         HEADER_ERROR The list ended at a failing header
+8         APPLY_RERUN  The apply pass ran twice
+9         CMD_REFUSED  A command was written while another ran
+10        LIST_FULL    The list ended with fewer than 32 fuses left
+11        LOADED       FUSE_END is known, PROGRAM can run
+15:12     COMMAND      Code of the running or last command
+========= ============ ==========================================================
+
+The result codes are listed below.
+
+==== ===================== ===================================================
+Code Name                  Meaning
+==== ===================== ===================================================
+0    NONE                  No command has ended since reset
+1    OK                    Ended normally
+2    REFUSED_KEY           PROGRAM without the key
+3    REFUSED_NOT_LOADED    PROGRAM without LOADED
+4    REFUSED_DROPPED       PROGRAM with DROPPED set
+5    REFUSED_EMPTY         PROGRAM of an all-zero image
+6    REFUSED_NO_ROOM       The session does not fit in the fuses left
+7    REFUSED_CHAIN_HELD    LOAD or PROGRAM while the tester holds access
+8    REFUSED_UNKNOWN       Unknown command code
+9    REFUSED_ADDRESS       READ_FUSE past the last word
+10   FUSE_NOT_BLOWN        A fuse stayed 0 after MAX_PULSES pulses
+11   FUSE_UNEXPECTED       A fuse read 1 where the session has 0
+12   APPLY_FAILED          The apply pass failed twice
+13   BUSY_TIMEOUT          The fuse busy watchdog expired
+==== ===================== ===================================================
+
+20.5 Time bounds
+----------------
+
+The autoload ends within 1.05 x (CHAIN_BITS x apply passes + fuse words read
+x (T_FUSE_ACC + 1)) + 64 cycles of the end of the block reset. PROGRAM ends
+within 1.05 x (pulses x (PULSE_WIDTH + recovery) + PROG_SETUP + 3 x
+CHAIN_BITS + fuse words read x (T_FUSE_ACC + 1)) + 64 cycles of its write,
+where recovery is the cycles for which the macro holds busy after a pulse.
+The chain moves one bit a cycle whenever the decoder has a bit, and fuse
+reads run ahead of the decoder.
+
+21 Reset
+========
+
+The block reset clears every node, the controller and both stages of every
+repair register, ends a program pulse and lowers the program enable in the
+cycle in which it is first low, and starts the autoload when it ends. The
+network reset clears only the nodes: their registers, their error state and
+their chain controls, which are low in every cycle in which the reset is
+low. It does not touch the controller, the fuses or the repair registers,
+and a command or autoload in progress runs to its end, including chain
+access held by the tester. A register write cut by either reset before its
+last bus word changes nothing. Bus words at the input while a reset is low
+are dropped, and words in the network are lost. Each reset is at least two
+cycles long, and after each the first valid bus word is a header.
+
+22 Meeting rules
+================
+
+The outcome where two requests meet is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests
+     - Outcome
+   * - A command while another command or the autoload runs
+     - Ignored, CMD_REFUSED set, the running command is not disturbed
+   * - CHAIN_ACCESS during the autoload or LOAD
+     - Ignored as above, access is not given
+   * - Network reset during a command or the autoload
+     - The command runs to its end, the repair chain node's strobes are
+       dropped while the reset is low
+   * - Block reset during a program pulse
+     - The pulse and program enable end in the first cycle of the reset, the
+       session is skipped or ends the list at the next autoload (section 20.1)
+   * - Repair chain node strobe while the controller owns the chain
+     - Dropped, DROPPED set
+   * - SCAN right after a CAPTURE
+     - Scan enable is high again from the cycle the CAPTURE's last word is at
+       the output, so the first frame shifts
+   * - Write to ENABLE, SLOT, CAPTURE_AT or FRAME_WORDS
+     - Acts from the next packet, because packets never overlap
+   * - STATUS write of 1 and a status event in one cycle
+     - The event wins, the bit stays set
+   * - Two nodes with different FRAME_WORDS
+     - Framing differs and the network's behaviour is not defined; FRAME_WORDS
+       is written by broadcast and checked by reading each node
