@@ -62,7 +62,7 @@ run_model() {
 # All models
 # -----------------------------------------------------------------------------
 failed=0
-for model in preempt result_stream; do
+for model in preempt result_stream packet_framing; do
   run_model "$model" || failed=1
 done
 exit $failed
