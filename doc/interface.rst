@@ -1108,7 +1108,7 @@ i_fuse_rdata[31:0]              in  Fuse word read data
 o_fuse_prog_en                  out Program enable
 o_fuse_pulse                    out Program pulse
 i_fuse_busy                     in  Fuse macro busy
-o_repair_valid                  out The repair chain holds the applied session
+o_repair_valid                  out The autoload or LOAD has ended and applied its repair
 o_repair_error                  out The autoload ended without a usable repair
 =============================== === =============================================
 
@@ -1212,11 +1212,12 @@ A header with a wrong check or a reserved type puts the node into its error
 state. Every node decodes the same header, so all nodes enter the state at
 the same word of the stream. In the error state a node forwards every word
 unchanged, interprets nothing, drives its chain controls low (scan enable
-included) and writes and reads no register. The state is left only by a
-reset. ``o_sn_error`` of a node is the registered OR of its ``i_sn_error``
-and its error state, so at the top ``o_sn_error`` rises in the cycle in
-which the failing header's last word is at ``o_sn_data``, and stays high
-until a reset.
+included, from the cycle in which the failing header's last word is at its
+output) and writes and reads no register. The state is left only by a
+reset. ``o_sn_error`` of a node is a register that takes the OR of its
+``i_sn_error``, its error state and a failing header in that cycle, so at
+the top ``o_sn_error`` rises in the cycle in which the failing header's last
+word is at ``o_sn_data``, and stays high until a reset.
 
 14 Register access
 ==================
@@ -1234,7 +1235,8 @@ A write is refused, changes nothing, and sets WRITE_REFUSED in the node's
 STATUS when the address is unmapped, the register is read-only, or the
 value breaks a rule of section 15. A read of an unmapped address returns 0
 and is not refused. A READ sent to 63 is passed unchanged by every node and
-sets READ_REFUSED in every node.
+sets READ_REFUSED in every node as its header is decoded, also with a count
+of 0.
 
 In the register node, addresses 0x0100 to 0x01FF belong to the instrument.
 The node presents offset ``addr - 0x0100`` on ``o_reg_addr``. A write gives
@@ -1242,8 +1244,10 @@ The node presents offset ``addr - 0x0100`` on ``o_reg_addr``. A write gives
 node's input, with the whole word on ``o_reg_wdata``. A read gives
 ``o_reg_read`` in the cycle in which the placeholder's first bus word is at
 the input and takes ``i_reg_rdata`` in that cycle. ``i_reg_hit`` low
-refuses a write (WRITE_REFUSED) and makes a read return 0. Addresses from
-0x0200 up are unmapped.
+refuses a write (WRITE_REFUSED) and makes a read return 0. The strobes are
+given for every instrument address, so an instrument must not act on a
+write for which it drives ``i_reg_hit`` low. Addresses from 0x0200 up are
+unmapped.
 
 15 Node registers
 =================
@@ -1273,8 +1277,9 @@ BUS_WIDTH in bits 31:24.
 
 SLOT holds the slot word (bits 7:0), the slot lane (bits 15:8) and the chain
 count CHAINS (bits 23:16). A SLOT write is refused when CHAINS is 0 or above
-MAX_CHAINS, or when lane + CHAINS is above BUS_WIDTH. A FRAME_WORDS write of
-0 is refused. The slot word is not checked against FRAME_WORDS when either is
+MAX_CHAINS, or when lane + CHAINS is above BUS_WIDTH. A FRAME_WORDS write
+whose bits 7:0 are 0 is refused, because the field rule applies before the
+check. The slot word is not checked against FRAME_WORDS when either is
 written, because the two are often written in separate packets.
 
 STATUS has these bits, each set by its event and cleared by writing 1 to it.
@@ -1286,7 +1291,7 @@ Bit Name           Set when
 0   WRITE_REFUSED  A write to this node was refused
 1   READ_REFUSED   A READ was sent to the broadcast address
 2   CAPTURE_SHORT  A CAPTURE for this enabled node had fewer than
-                   CAPTURE_AT + 2 payload words
+                   CAPTURE_AT + 2 payload words, count 0 included
 3   SLOT_OUTSIDE   A SCAN of one frame or more found this enabled node's slot
                    word not below FRAME_WORDS
 === ============== ============================================================
@@ -1306,7 +1311,8 @@ SLOT_LANE + c.
 
 In the cycle in which its slot word is at its input, the node raises
 ``o_shift`` for that cycle only and drives ``o_scan_in[c]`` with the word's
-lane for each chain c below CHAINS, and with 0 for the other chains. At the
+lane for each chain c below CHAINS, and with 0 for the other chains. In
+every other cycle ``o_scan_in`` is 0. At the
 end of the same cycle it registers the word for its output with each of its
 lanes replaced by ``i_scan_out[c]`` of that cycle, which is the chain's tail
 before this shift. So the bit returned in frame k is the bit that the
@@ -1375,11 +1381,14 @@ are in use.
 17.2 Ownership
 --------------
 
-The chain has one owner at a time. The controller owns it during the
-autoload, LOAD and PROGRAM. The repair chain node (address 1, one chain,
-lane as set in its SLOT) owns it only while the tester holds access, from
-the cycle after the CHAIN_ACCESS write takes effect to the cycle after the
-CHAIN_RELEASE write takes effect. While the tester holds access the node's
+The chain has one owner at a time. The repair chain node (address 1, one
+chain, lane as set in its SLOT) owns it while the tester holds access, and
+the controller owns it at every other time, also while no command runs.
+With n the cycle in which the last bus word of the CHAIN_ACCESS write is at
+the register node's input, the tester holds access from cycle n + 2. With m
+that cycle of the CHAIN_RELEASE write, access ends after cycle m + 1. A
+CHAIN_ACCESS written during the autoload or LOAD is ignored (section 20.3),
+so the tester reads CHAIN_ACCESS in STATUS before it relies on access. While the tester holds access the node's
 shift, capture and update act on the chain and its scan-out is the chain's
 tail. At any other time they are dropped, the node's scan-out reads 0, and
 a dropped shift, capture or update sets DROPPED in the controller's STATUS.
@@ -1414,6 +1423,13 @@ any break of them as a protocol error.
   WATCHDOG_LIMIT cycles of a wait, the watchdog ends the command with
   BUSY_TIMEOUT and lowers the program enable at once.
 * Every fuse address is below FUSE_BITS, and no address ever wraps.
+  ``o_fuse_addr`` and ``o_fuse_margin`` have a meaning only while a read
+  strobe, its access time or a pulse runs. They are not reset.
+* No read strobe is given in the first T_FUSE_ACC cycles after the block
+  reset, because the macro may still finish an access that the reset cut.
+* The block reset may end a pulse, or lower the program enable during the
+  recovery. The macro takes either as an aborted program of that fuse, which
+  leaves it part-blown.
 
 19 Fuse sessions
 ================
@@ -1510,7 +1526,10 @@ Apply pass failed twice                   APPLY_FAILED 1              APPLY_RERU
 Watchdog                                  BUSY_TIMEOUT 1              cleared chain applied
 ========================================= ============ ============== ======================
 
-HEADER_ERROR and LIST_FULL report how the list ended. LOADED is set when
+A header that fails its check counts as a failed session, so FALLBACK is
+set when such a header follows the applied session. SESSIONS bits 31:16
+read 0 when no session was applied. HEADER_ERROR and LIST_FULL report how
+the list ended. LOADED is set when
 the check pass reached the end of the list without a header error or
 timeout, and PROGRAM needs it. A LOAD start clears DROPPED.
 
@@ -1527,7 +1546,8 @@ in this order: the tester holds chain access (REFUSED_CHAIN_HELD), KEY does
 not hold 0xF05EC0DE (REFUSED_KEY), LOADED is clear (REFUSED_NOT_LOADED),
 DROPPED is set (REFUSED_DROPPED). KEY is cleared by every PROGRAM write.
 
-The controller then captures the update stages into the shift stages and
+A PROGRAM write that is ignored because another command runs clears KEY
+too. The controller then captures the update stages into the shift stages and
 rotates the chain three times, feeding its tail back to its head:
 
 1. The size pass encodes the image to find the payload length. An all-zero
@@ -1541,15 +1561,30 @@ rotates the chain three times, feeding its tail back to its head:
    read again, up to MAX_PULSES pulses in all. A fuse still 0 ends the
    command with FUSE_NOT_BLOWN, and a fuse that reads 1 where the session has
    a 0 ends it with FUSE_UNEXPECTED. Either way FAIL_ADDR holds the fuse
-   address.
+   address. Fuses are verified in address order, so the first failing fuse
+   ends the command.
 
 At the end the program enable falls and FUSE_END moves past the session
-whether or not it passed, because its fuses can no longer be used. The
+whether or not it passed, because its fuses can no longer be used. This
+holds from the first pulse on, also for BUSY_TIMEOUT. The
 session is not applied to the chain, because the update stages already hold
 it. The chain holds the same image after the three rotations.
 
 20.3 Other commands
 -------------------
+
+The command codes are listed below. Every other code, 0 included, is
+refused with REFUSED_UNKNOWN.
+
+==== =============
+Code Command
+==== =============
+1    LOAD
+2    PROGRAM
+3    READ_FUSE
+4    CHAIN_ACCESS
+5    CHAIN_RELEASE
+==== =============
 
 READ_FUSE reads the word given in COMMAND bits 31:16, at margin when bit 4
 is set, into FUSE_DATA; a word past the last one is refused
@@ -1558,7 +1593,10 @@ tester's chain access (section 17.2) and end at once with OK. A code not in
 the table is refused (REFUSED_UNKNOWN).
 
 A command takes effect in the cycle after its write. One command runs at a
-time. A command written while another runs, or during the autoload, is
+time. CHAIN_ACCESS and CHAIN_RELEASE end in the cycle in which they take
+effect, so a command written in that cycle is accepted. A command written
+while the controller is idle is accepted, even when it is then refused for a
+reason of its own: COMMAND reads it and CMD_REFUSED is cleared. A command written while another runs, or during the autoload, is
 ignored: it sets CMD_REFUSED and leaves RESULT and the running command as
 they are. LOAD and PROGRAM are refused while the tester holds chain access.
 
@@ -1574,8 +1612,9 @@ Offset Name        Access Meaning
 0x00   COMMAND     RW     Bits 3:0 code, bit 4 margin, bits 31:16 word address;
                           reads the last command accepted
 0x01   STATUS      RO     Status bits (table below)
-0x02   RESULT      RO     Bits 7:0 result of the last command or autoload,
-                          bits 11:8 its command code
+0x02   RESULT      RO     Bits 7:0 result of the last command or autoload
+                          that has ended, bits 11:8 its command code (0
+                          for the autoload)
 0x03   SESSIONS    RO     Bits 7:0 sessions passed, 15:8 failed, 31:16 start
                           of the applied session
 0x04   FUSE_END    RO     Bits 15:0 end of the programmed fuses
@@ -1636,7 +1675,8 @@ The autoload ends within 1.05 x (CHAIN_BITS x apply passes + fuse words read
 x (T_FUSE_ACC + 1)) + 64 cycles of the end of the block reset. PROGRAM ends
 within 1.05 x (pulses x (PULSE_WIDTH + recovery) + PROG_SETUP + 3 x
 CHAIN_BITS + fuse words read x (T_FUSE_ACC + 1)) + 64 cycles of its write,
-where recovery is the cycles for which the macro holds busy after a pulse.
+where recovery is the cycles for which the macro holds busy after a pulse
+and fuse words read counts the read strobes given.
 The chain moves one bit a cycle whenever the decoder has a bit, and fuse
 reads run ahead of the decoder.
 
@@ -1652,8 +1692,15 @@ low. It does not touch the controller, the fuses or the repair registers,
 and a command or autoload in progress runs to its end, including chain
 access held by the tester. A register write cut by either reset before its
 last bus word changes nothing. Bus words at the input while a reset is low
-are dropped, and words in the network are lost. Each reset is at least two
-cycles long, and after each the first valid bus word is a header.
+are dropped, and words in the network are lost. In the first cycle of a
+reset a node still shows the word that it registered before, and from the
+next cycle its ``o_sn_valid`` and ``o_sn_error`` are low until the reset
+ends. A command whose write's last bus word was at the register node's input
+takes effect even if a network reset begins in the next cycle. Chain access
+is kept over the network reset, but the repair chain node's ENABLE and SLOT
+are cleared, so the tester writes them again before it scans. Each reset is
+at least two cycles long, and after each the first valid bus word is a
+header.
 
 22 Meeting rules
 ================
@@ -1678,6 +1725,11 @@ The outcome where two requests meet is given below.
        session is skipped or ends the list at the next autoload (section 20.1)
    * - Repair chain node strobe while the controller owns the chain
      - Dropped, DROPPED set
+   * - Repair chain node strobe and a LOAD start in one cycle
+     - The strobe is dropped and DROPPED stays set. With the register node
+       first on the bus this cannot happen
+   * - CHAIN_ACCESS and CHAIN_RELEASE in consecutive data words
+     - Both are accepted, and a strobe after the release is dropped
    * - SCAN right after a CAPTURE
      - Scan enable is high again from the cycle the CAPTURE's last word is at
        the output, so the first frame shifts
