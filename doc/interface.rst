@@ -1330,6 +1330,9 @@ part in a SCAN packet and sets SLOT_OUTSIDE.
 16.2 Capture
 ------------
 
+A CAPTURE or UPDATE packet is for a node when its header addresses that
+node or 63. ENABLE acts on scan enable from the cycle after its write.
+
 Scan enable is high in an enabled node outside its capture window, and low
 in a node that is not enabled. A CAPTURE packet for an enabled node lowers
 ``o_scan_enable`` in the cycle in which payload word 0 is at the node's
@@ -1374,8 +1377,9 @@ leave at bit 0 of SRAM 0, the tail. The chain image is numbered in the order
 in which bits leave the tail, so image bit i is bit i mod SRAM_REPAIR_BITS of
 SRAM i / SRAM_REPAIR_BITS. A load shifts image bit 0 in first. Capture
 copies every update stage into its shift stage, update copies every shift
-stage into its update stage, and clear zeroes every shift stage. Only an
-update changes the repair pins, so the chain can be shifted while the SRAMs
+stage into its update stage, and clear zeroes every shift stage. Each acts
+at the edge that ends the cycle of its strobe, so the repair pins change in
+the cycle after an update strobe. Only an update changes the repair pins, so the chain can be shifted while the SRAMs
 are in use.
 
 17.2 Ownership
@@ -1604,7 +1608,8 @@ they are. LOAD and PROGRAM are refused while the tester holds chain access.
 --------------
 
 The controller's registers are at 0x0100 + offset in the register node.
-Writes to read-only registers are refused by the node.
+Writes to read-only registers are refused by the node. Bits above a field
+are ignored on write and read as 0.
 
 ====== =========== ====== ======================================================
 Offset Name        Access Meaning
@@ -1623,7 +1628,8 @@ Offset Name        Access Meaning
 0x07   KEY         WO     Program key, reads 0
 0x08   PULSE_WIDTH RW     Bits 15:0 pulse width in cycles, reset 320
 0x09   PROG_TIMING RW     Bits 15:0 PROG_SETUP, 31:16 PROG_HOLD, reset 16 each
-0x0A   MAX_PULSES  RW     Bits 3:0, 1 to 15, 0 counts as 1, reset 8
+0x0A   MAX_PULSES  RW     Bits 3:0, 1 to 15, reset 8. A 0 is kept and counts
+                          as 1
 ====== =========== ====== ======================================================
 
 The STATUS bits are listed below. DROPPED and CMD_REFUSED are sticky.
