@@ -363,3 +363,46 @@ the faults below.
      - Medium
      - Fixed as row 4
      - formal read_latency_thv3_abort and dedicated_read_latency_abort_thv3
+
+6 Scan and repair block
+=======================
+
+The plan of the scan and repair block was reviewed against the requirements
+by one reader who had no part in it, working concrete cases across the
+units. Each row below is a case shown to fail on the plan, the fix that was
+made to it, and the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - The autoload ORed every good session into the chain. A repair that moved from spare 0 to spare 1, with a new row put on spare 0, ORs two row addresses into spare 0 and repairs neither while o_repair_valid is high. A trial image left in the shift stages without an update is ORed in by the next LOAD
+     - High
+     - The autoload and LOAD clear the shift stages and apply only the last session that passes its checks, without a merge. With no good session the cleared chain is applied and NO_SESSION is set
+     - sr_rep_moved_spare (two sessions with a spare moved between them), sr_rep_load_trial_image (LOAD after a trial image shifted in without update), sr_rep_fallback (newest session corrupted, the one before is applied with FALLBACK), repair_ctrl_moved_spare, repair_ctrl_fallback
+   * - R2
+     - The PROGRAM time bound left out the three chain rotations and the verify reads, so a small repair could never meet it
+     - High
+     - The bound counts 3 x CHAIN_BITS and every fuse word read, with the same 5% and 64-cycle margins
+     - sr_rep_program_time and sr_rep_program_time_f1024 (PROGRAM time against the bound at one pulse, at many pulses, with a dense image and at the reset pulse width)
+   * - R3
+     - With a full fuse array the list ends only at an all-zero header, so the autoload reads past the last fuse, wraps to fuse 0 and loops, and o_repair_valid never rises
+     - High
+     - The list also ends, without error, where fewer fuses than a header remain. A header whose session runs past FUSE_BITS fails its check. Fuse addresses never wrap (assertion). PROGRAM's fit check counts header, payload and CRC
+     - sr_rep_array_full (array filled exactly and with 1 to 31 fuses left, autoload of each, PROGRAM refused for one fuse too many), repair_ctrl_list_full, repair_ctrl_no_room, a_fuse_address_in_range of the top in every test
+   * - R4
+     - A part-blown fuse (reset in a re-pulse, or a weak fuse) reads 1 in the check pass and 0 in the apply pass, so a wrong or shifted image is updated and reported as good
+     - Medium
+     - The apply pass recomputes CRC and length, stops at exactly CHAIN_BITS, reruns once on a mismatch, and otherwise applies the cleared chain with o_repair_error and APPLY_FAILED
+     - sr_rep_flaky (a fuse that reads differently between reads, in a literal and in a run token), sr_rep_reset_in_repulse (block reset during a re-pulse, then autoload), repair_ctrl_flaky, the flaky class of the repair campaign (make campaign, and sr_rep_campaign_small)
+   * - R5
+     - The register node sat after the repair chain node, so a SCAN, UPDATE or CAPTURE packet sent right after the CHAIN_ACCESS write reached the chain node before the command took effect. Its shifts were dropped and the image rotated, and PROGRAM could burn it
+     - Medium
+     - The register node is first on the bus, and a command takes effect in the cycle after the last word of its write. PROGRAM is refused while the dropped-strobe bit is set
+     - sr_net_chain_access_w32 (CHAIN_ACCESS then SCAN, UPDATE and CAPTURE with no gap at BUS_WIDTH 32 and FRAME_WORDS 1), sr_net_chain_access_w8, sr_rep_dropped (PROGRAM refused after a dropped strobe), the packet_framing protocol model (make model)
