@@ -1389,8 +1389,9 @@ The chain has one owner at a time. The repair chain node (address 1, one
 chain, lane as set in its SLOT) owns it while the tester holds access, and
 the controller owns it at every other time, also while no command runs.
 With n the cycle in which the last bus word of the CHAIN_ACCESS write is at
-the register node's input, the tester holds access from cycle n + 2. With m
-that cycle of the CHAIN_RELEASE write, access ends after cycle m + 1. A
+the register node's input, the tester holds access from cycle n + 1, the
+cycle in which the command takes effect. With m that cycle of the
+CHAIN_RELEASE write, access ends after cycle m. A
 CHAIN_ACCESS written during the autoload or LOAD is ignored (section 20.3),
 so the tester reads CHAIN_ACCESS in STATUS before it relies on access. While the tester holds access the node's
 shift, capture and update act on the chain and its scan-out is the chain's
@@ -1483,7 +1484,8 @@ The encoder starts at image bit 0 and repeats: at a 0 bit it writes a run
 of every zero up to the next 1, the end of the image or 256 bits, and at a 1
 bit it writes a literal. A payload decodes correctly when its length is a
 multiple of 9, no run passes the end of the image, and its tokens give
-exactly CHAIN_BITS image bits.
+exactly CHAIN_BITS image bits. The unused value fuses of the last literal
+are not checked by the decoder, but the session CRC covers them.
 
 19.3 List end
 -------------
@@ -1532,10 +1534,11 @@ Watchdog                                  BUSY_TIMEOUT 1              cleared ch
 
 A header that fails its check counts as a failed session, so FALLBACK is
 set when such a header follows the applied session. SESSIONS bits 31:16
-read 0 when no session was applied. HEADER_ERROR and LIST_FULL report how
-the list ended. LOADED is set when
-the check pass reached the end of the list without a header error or
-timeout, and PROGRAM needs it. A LOAD start clears DROPPED.
+read 0 when no session was applied, and the session counters stop at 255.
+HEADER_ERROR and LIST_FULL report how the list ended. LOADED is set when the
+autoload or LOAD reached the end of the list without a header error and
+ended without a timeout, and PROGRAM needs it. After a timeout FUSE_END
+keeps its value. A LOAD start clears DROPPED.
 
 A session cut by a reset before its CRC is complete fails its CRC and is
 skipped. A session cut inside its header fails its header check, so every
@@ -1572,7 +1575,8 @@ At the end the program enable falls and FUSE_END moves past the session
 whether or not it passed, because its fuses can no longer be used. This
 holds from the first pulse on, also for BUSY_TIMEOUT. The
 session is not applied to the chain, because the update stages already hold
-it. The chain holds the same image after the three rotations.
+it. The chain holds the same image after the three rotations, also when the
+verify pass fails, because the third rotation is always completed.
 
 20.3 Other commands
 -------------------
@@ -1609,7 +1613,9 @@ they are. LOAD and PROGRAM are refused while the tester holds chain access.
 
 The controller's registers are at 0x0100 + offset in the register node.
 Writes to read-only registers are refused by the node. Bits above a field
-are ignored on write and read as 0.
+are ignored on write and read as 0. Writes to PULSE_WIDTH, PROG_TIMING and
+MAX_PULSES act at once, also during a PROGRAM, so tester software writes
+them before the command.
 
 ====== =========== ====== ======================================================
 Offset Name        Access Meaning
