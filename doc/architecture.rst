@@ -212,3 +212,128 @@ classes, section 3.1 the dedicated scheme with its controller, wrapper,
 background generator, address generators and locked instruction register,
 and section 3.2 the shared scheme driven by a processor with start address,
 macro index, command, new_command, finish, error, err_addr and err_data.
+
+Scan and repair block
+=====================
+
+7 Structure
+===========
+
+The scan and repair block is a daisy chain of network nodes on one packet
+bus, with the repair controller as the instrument of the first node. Every
+node registers the bus, so the network adds one cycle per node and meets the
+clock at any length. The repair controller loads the SRAM repair chain from
+the eFuse macro after reset and writes new sessions into it on command.
+
+The units and their modules are listed below.
+
+======================== ============================================== ==================================================
+Unit                     Modules                                        Role
+======================== ============================================== ==================================================
+Shared definitions       zmb_sn_pkg, zmb_repair_pkg                     Header, registers, session format, codes
+Packet framing           zmb_sn_parser                                  One copy in every node, framing of the stream
+Scan node                zmb_sn_scan_node                               Slot lanes, shift, capture and update of a core
+Register node            zmb_sn_reg_node                                Register packets to an instrument port
+Repair controller        zmb_repair_ctrl, zmb_repair_encoder,           Autoload, PROGRAM, commands, chain ownership
+                         zmb_repair_decoder
+Fuse port                zmb_fuse_sequencer                             Read accesses, program enable, pulses, watchdog
+Repair register          zmb_repair_reg                                 Shift and update stage of one SRAM
+Top                      zmb_scan_repair_top                            Reference integration of the block
+======================== ============================================== ==================================================
+
+8 Network
+=========
+
+8.1 Framing
+-----------
+
+The parser's flops describe the next valid word of the stream: header or
+payload, its position in its unit (a header, a 32-bit word, a SCAN frame or
+one filler word), and whether it is the first or last word of the packet.
+So the meaning of the word at the input is a few gates from ``i_sn_valid``,
+and the node can act on it in the same cycle. One position counter walks a
+unit and a separate down counter counts the units, so a SCAN needs no
+multiplier. The header's earlier bus words are held in a shift register,
+and the check and type are decoded while the last word passes. FRAME_WORDS
+is taken at the SCAN header.
+
+8.2 Scan node
+-------------
+
+The scan node keeps a flop that says whether the next valid word is its
+slot word. The shift enable is that flop ANDed with the input valid, and the
+scan-in bits are the slot's lanes of the input word, so a shift acts on the
+chain tail that returns in the same frame. The lane masks follow SLOT one
+cycle late, which is safe because the next packet's first payload word comes
+two cycles after a SLOT write at the earliest. Register reads take the
+register value at the placeholder's first bus word into a hold register, and
+the later bus words of the placeholder come from it.
+
+8.3 Register node
+-----------------
+
+The register node assembles a 32-bit data word from its bus words and gives
+the write strobe while the last bus word is at its input, so a command is in
+effect in the next cycle, before the next packet reaches the repair chain
+node. Reads take the instrument's combinational read data at the
+placeholder's first bus word, as in the scan node.
+
+9 Repair controller
+===================
+
+9.1 Fuse stream
+---------------
+
+The decoder holds a window of 96 fuses and a word reader that runs ahead of
+it. A word is asked for only when the window will have room for it on
+arrival, and the reader never asks past the last word of a pass, so a fuse
+address never wraps. The fuse sequencer accepts a new request in the cycle
+of the last one's done, so back-to-back reads run at one word every
+T_FUSE_ACC + 1 cycles.
+
+9.2 Passes
+----------
+
+The check pass takes one token a cycle from the window and only counts its
+image bits, and it takes the session header and the CRC in one cycle each,
+with the CRC-16 advanced over the whole token. The apply pass decodes a
+token into bits and shifts one bit a cycle into the chain. The encoder turns
+chain bits into tokens one bit a cycle with back-pressure, and in a session
+it also gives the fuses to blow in address order as segments of up to 32
+fuses with the address of the first, so a run of zero fuses costs no cycle
+per fuse. PROGRAM rotates the chain three times from the tail back to the
+head. The program pass stalls the rotation while a pulse runs, and the
+verify pass reads each word of the session at margin and pulses a fuse
+again until it reads 1 or MAX_PULSES is reached.
+
+9.3 Chain ownership
+-------------------
+
+The repair chain node's shift, capture and update pass to the chain through
+a multiplexer selected by the access flop, which only CHAIN_ACCESS and
+CHAIN_RELEASE change. While the controller owns the chain, the node's
+strobes are dropped and set DROPPED, and the node's scan-out reads 0.
+
+10 Changes from the plan
+========================
+
+The design keeps every requirement and target of the plan. The points below
+differ from the plan's text.
+
+* The header check is a CRC-6 over the 26 header field bits, with 4 type
+  bits, so reserved types are caught like check errors.
+* The shift enable of a scan node is combinational from the bus input, so
+  the bit returned in a frame is the bit shifted out by that frame's own
+  shift, whatever the gaps between frames.
+* The slot word of a scan node is not checked against FRAME_WORDS when
+  either is written. A node whose slot lies outside the frame takes no part
+  in a SCAN and sets SLOT_OUTSIDE.
+* The repair chain node's scan-out reads 0 while the tester does not hold
+  access.
+* LOAD and PROGRAM are refused while the tester holds chain access, so the
+  chain's owner changes only through CHAIN_ACCESS and CHAIN_RELEASE.
+* DROPPED is cleared only by the block reset and by LOAD, so a PROGRAM
+  after a dropped strobe needs a LOAD first.
+* The fuse port gives no read strobe in the first T_FUSE_ACC cycles after
+  the block reset, because the macro may still end an access that the reset
+  cut.
