@@ -22,6 +22,9 @@ MUTANT_COUNT   ?= 30
 MUTANT_KIND    ?=
 UNITS          ?=
 MUTANT_TESTS   ?=
+MUTANT_TABLE   ?=
+MUTANT_PREFIX  ?=
+MUTANT_SHUF    ?=
 SOAK_FIRST     ?= 1000
 SOAK_SEEDS     ?= 40
 SOAK_TIMEOUT   ?= 1800
@@ -34,6 +37,8 @@ SHARED_F       := rtl/shared.f
 SHARED_TOP     := zmb_shared_top
 DEDICATED_F    := rtl/dedicated.f
 DEDICATED_TOP  := zmb_dedicated_top
+SCAN_REPAIR_F   := rtl/scan_repair.f
+SCAN_REPAIR_TOP := zmb_scan_repair_top
 
 export PYTHONDONTWRITEBYTECODE := 1
 
@@ -74,7 +79,8 @@ help:
 	@echo "make mutants       run the mutant table rows of the enabled units"
 	@echo "make mutants-proofs equivalence proofs of the waived mutant rows only"
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
-	@echo "                   draw mutant rows for units not yet drawn"
+	@echo "                   draw mutant rows for units not yet drawn; MUTANT_TABLE,"
+	@echo "                   MUTANT_PREFIX and MUTANT_SHUF=1 start a table drawn by shuf"
 	@echo "make mutants-draw-more UNITS='a b' MUTANT_COUNT=n [MUTANT_KIND=control]"
 	@echo "                   add rows over units already drawn, lines picked by shuf"
 	@echo "make synth         synthesis and timing of every shipped build (not in CI)"
@@ -86,7 +92,8 @@ help:
 	@echo "make formal        formal proofs of the units at small sizes"
 	@echo "make coverage      line and branch coverage of the RTL, cover points, exclusion check"
 	@echo "make model         protocol models, needs the rumur package (not in CI)"
-	@echo "make campaign      full fault campaign on the dedicated build (not in CI)"
+	@echo "make campaign      both fault campaigns (not in CI): campaign-flash on the dedicated"
+	@echo "                   build, campaign-repair on the scan and repair top"
 	@echo "make soak          random top-level tests on SOAK_SEEDS new seeds from SOAK_FIRST (not in CI)"
 	@echo "make clean         remove $(BUILD_DIR)/"
 
@@ -95,7 +102,7 @@ help:
 # -----------------------------------------------------------------------------
 # Both builds are shipped, so a missing file list fails every target that
 # reads it instead of skipping the build.
-$(SHARED_F) $(DEDICATED_F):
+$(SHARED_F) $(DEDICATED_F) $(SCAN_REPAIR_F):
 	@echo "file list $@ of a shipped build is missing" >&2
 	@exit 1
 
@@ -117,10 +124,11 @@ endef
 
 $(eval $(call SHIPPED_BUILD,shared,$(SHARED_F),$(SHARED_TOP)))
 $(eval $(call SHIPPED_BUILD,dedicated,$(DEDICATED_F),$(DEDICATED_TOP)))
+$(eval $(call SHIPPED_BUILD,scan_repair,$(SCAN_REPAIR_F),$(SCAN_REPAIR_TOP)))
 
-lint: lint-shared lint-dedicated
+lint: lint-shared lint-dedicated lint-scan_repair
 
-elab: elab-shared elab-dedicated
+elab: elab-shared elab-dedicated elab-scan_repair
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -133,14 +141,20 @@ test: sw-check
 # Register headers
 # -----------------------------------------------------------------------------
 # The driver of the top-level driver test includes both headers and expands
-# every macro, so it is built as C and as C++ with warnings as errors
+# every macro, so it is built as C and as C++ with warnings as errors. The
+# scan and repair header's test program is built the same way and run.
 SW_CHECK_SOURCE := dv/tb/tb_driver.c
 SW_CHECK_FLAGS  := -O2 -Wall -Wextra -Werror -pedantic
+SW_HEADER_TEST  := dv/unit/sn_reg_node/header_check.c
 
 sw-check:
 	@mkdir -p $(BUILD_DIR)/sw
 	$(CC) -std=c99 $(SW_CHECK_FLAGS) -c $(SW_CHECK_SOURCE) -o $(BUILD_DIR)/sw/driver_c99.o
 	$(CXX) -std=c++11 $(SW_CHECK_FLAGS) -x c++ -c $(SW_CHECK_SOURCE) -o $(BUILD_DIR)/sw/driver_cxx.o
+	$(CC) -std=c99 $(SW_CHECK_FLAGS) $(SW_HEADER_TEST) -o $(BUILD_DIR)/sw/header_check_c99
+	$(CXX) -std=c++11 $(SW_CHECK_FLAGS) -x c++ $(SW_HEADER_TEST) -o $(BUILD_DIR)/sw/header_check_cxx
+	$(BUILD_DIR)/sw/header_check_c99
+	$(BUILD_DIR)/sw/header_check_cxx
 
 # -----------------------------------------------------------------------------
 # Mutants
@@ -157,7 +171,8 @@ mutants-proofs:
 mutants-draw:
 	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw UNITS='unit ...'" >&2; exit 1; }
 	$(PYTHON) dv/mutants/draw_mutants.py --seed $(MUTANT_SEED) --count $(MUTANT_COUNT) \
-	  $(addprefix --test ,$(MUTANT_TESTS)) $(UNITS)
+	  $(if $(MUTANT_TABLE),--table $(MUTANT_TABLE)) $(if $(MUTANT_PREFIX),--prefix $(MUTANT_PREFIX)) \
+	  $(if $(MUTANT_SHUF),--shuf) $(addprefix --test ,$(MUTANT_TESTS)) $(UNITS)
 
 # A later draw appends rows and leaves every earlier row as it is. Its lines
 # and faults are picked by shuf from a byte stream made from the seed.
@@ -172,12 +187,19 @@ mutants-draw-more:
 # -----------------------------------------------------------------------------
 # Outside CI: protocol models, the full fault campaign and the soak
 # -----------------------------------------------------------------------------
-.PHONY: model campaign soak
+.PHONY: model campaign campaign-flash campaign-repair soak
 model:
 	dv/protocol/run_models.sh $(BUILD_DIR)/model
 
-campaign:
+campaign: campaign-flash campaign-repair
+
+campaign-flash:
 	$(PYTHON) dv/campaign/run_campaign.py --jobs $(JOBS) --log-dir $(BUILD_DIR)/campaign
+
+# 1,000 single faults of the fuses and SRAMs through the scan and repair top
+campaign-repair:
+	$(PYTHON) dv/campaign/repair_campaign/run_repair_campaign.py --jobs $(JOBS) \
+	  --log-dir $(BUILD_DIR)/repair_campaign
 
 # The registered random tests and dv/soak/soak.list on a range of new seeds.
 # The seeds of the test lists stay as they are.

@@ -378,6 +378,9 @@ def main():
                         help="test that must catch the faults of a unit")
     parser.add_argument("--later", action="store_true",
                         help="add rows over units already drawn, lines and faults picked by shuf")
+    parser.add_argument("--shuf", action="store_true",
+                        help="first draw of a table with lines and faults picked by shuf")
+    parser.add_argument("--prefix", default="M", help="letter that starts the row ids of the table")
     parser.add_argument("--kind", choices=["control", "datapath"],
                         help="later draw over lines of this kind only")
     args = parser.parse_args()
@@ -415,7 +418,7 @@ def main():
                 continue
             pools[kind].append((unit, path, number, mutations, code))
 
-    if args.later:
+    if args.later or args.shuf:
         picked = later_draw(pools, args)
         return write_rows(root, table_path, args, rows, unit_tests, picked)
 
@@ -474,7 +477,7 @@ def write_rows(root, table_path, args, rows, unit_tests, picked):
         old = original.strip()
         mutated = original[:begin] + replacement + original[end:]
         new = mutated.strip()
-        new_rows.append({"id": f"M{next_number:02d}", "unit": unit, "file": path, "line": str(number),
+        new_rows.append({"id": f"{args.prefix}{next_number:02d}", "unit": unit, "file": path, "line": str(number),
                          "old": old, "new": new, "test": unit_tests[unit], "kind": kind,
                          "operator": name})
         next_number += 1
@@ -492,9 +495,9 @@ def write_rows(root, table_path, args, rows, unit_tests, picked):
         if open_row:
             handle.write("\n")
         if new_file:
-            handle.write("# mutants.tsv: one-line RTL faults and the test that must catch each\n")
+            handle.write(f"# {os.path.basename(table_path)}: one-line RTL faults and the test that must catch each\n")
             handle.write("# " + "\t".join(COLUMNS) + "\n")
-        if args.later:
+        if args.later or args.shuf:
             label = f"{args.kind} " if args.kind else ""
             plural = "" if len(new_rows) == 1 else "s"
             handle.write(f"# draw: seed {args.seed} by shuf, {len(new_rows)} {label}row{plural} over "
