@@ -1,5 +1,5 @@
 # =============================================================================
-# zmb.sdc: clock and port budgets of both shipped tops
+# zmb.sdc: clock and port budgets of the shipped tops
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -66,6 +66,8 @@ proc budget_outputs {patterns max_share min_delay} {
 #             ports                                    max    min (ns)
 # Reset comes from the system synchronizer beside the block, held 0.3 ns
 budget_inputs  {i_rst_n}                                0.20   0.30
+# The network reset comes through the tester's own synchronizer
+budget_inputs  {i_sn_rst_n}                             0.20   0.30
 
 # APB requests leave the bridge's flops through its decode, never before 0.5 ns
 budget_inputs  {i_psel i_penable i_pwrite i_paddr
@@ -93,6 +95,22 @@ budget_inputs  {i_sys_*}                                0.40   0.50
 budget_outputs {o_sys_*}                                0.40  -0.20
 # The host registers the status levels at once, with 0.2 ns hold
 budget_outputs {o_done o_fail o_halted}                 0.20  -0.20
+
+# The tester pins reach the first node from the pad ring's flops
+budget_inputs  {i_sn_valid i_sn_data}                   0.40   0.50
+# The last node's flops drive the return pins, 0.2 ns hold at the pad ring
+budget_outputs {o_sn_valid o_sn_data o_sn_error}        0.40  -0.20
+# Chain controls cross to the cores' chain heads, a long route with 0.2 ns
+# hold, and the chain tails come back from the cores' flops
+budget_outputs {o_core_*}                               0.30  -0.20
+budget_inputs  {i_core_scan_out}                        0.30   0.50
+# Repair pins change only at an update and feed the SRAMs' decoders
+budget_outputs {o_sram_repair}                          0.30  -0.20
+# The fuse macro settles its read data late in the access and holds 0.5 ns
+budget_inputs  {i_fuse_rdata i_fuse_busy}               0.40   0.50
+budget_outputs {o_fuse_*}                               0.30  -0.20
+# System status levels are registered at once, with 0.2 ns hold
+budget_outputs {o_repair_valid o_repair_error}          0.20  -0.20
 
 # -----------------------------------------------------------------------------
 # Exceptions
