@@ -13,6 +13,8 @@ SHARED_F       ?= rtl/shared.f
 SHARED_TOP     ?= zmb_shared_top
 DEDICATED_F    ?= rtl/dedicated.f
 DEDICATED_TOP  ?= zmb_dedicated_top
+SCAN_REPAIR_F   ?= rtl/scan_repair.f
+SCAN_REPAIR_TOP ?= zmb_scan_repair_top
 
 SYNTH_PDK      ?= $(or $(PDK_ROOT),/opt/pdk)/ihp-sg13g2
 SYNTH_CELLS     = $(SYNTH_PDK)/libs.ref/sg13g2_stdcell
@@ -74,6 +76,7 @@ endef
 
 $(eval $(call SYNTH_BUILD,shared,SHARED_F,SHARED_TOP))
 $(eval $(call SYNTH_BUILD,dedicated,DEDICATED_F,DEDICATED_TOP))
+$(eval $(call SYNTH_BUILD,scan_repair,SCAN_REPAIR_F,SCAN_REPAIR_TOP))
 
 .PHONY: synth
-synth: synth-shared synth-dedicated
+synth: synth-shared synth-dedicated synth-scan_repair
