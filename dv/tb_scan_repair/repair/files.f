@@ -1,0 +1,2 @@
+-f dv/tb_scan_repair/files.f
+dv/tb_scan_repair/repair/tb_scan_repair_f1024.sv
