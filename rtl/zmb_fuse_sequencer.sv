@@ -93,13 +93,17 @@ module zmb_fuse_sequencer
   // Busy waits and watchdog
   // ---------------------------------------------------------------------------
   logic                        take;
+  logic                        recovery_end;
   logic                        setup_done;
   logic                        wait_read;
   logic                        wait_pulse;
   logic                        waiting;
   logic                        expired;
 
-  assign o_req_ready = (state_r == S_IDLE) && (quiet_r == '0);
+  // A pulse ends in the cycle that first sees busy low, and the next request
+  // is taken in that cycle, so that its strobe follows at once
+  assign recovery_end = (state_r == S_RECOVERY) && !i_fuse_busy;
+  assign o_req_ready = ((state_r == S_IDLE) && (quiet_r == '0)) || recovery_end;
   assign take = i_req_valid && o_req_ready;
   assign setup_done = (state_r == S_SETUP) && (count_r == '0);
 
@@ -181,8 +185,7 @@ module zmb_fuse_sequencer
         end
       end
       S_RECOVERY: begin
-        if (!i_fuse_busy) begin
-          done_nxt  = 1'b1;
+        if (!i_fuse_busy && !take) begin
           state_nxt = S_IDLE;
         end
       end
@@ -270,7 +273,7 @@ module zmb_fuse_sequencer
   assign o_fuse_pulse   = pulse_r && i_rst_n;
   assign o_fuse_prog_en = prog_en_r && i_rst_n;
   assign o_prog_on      = o_fuse_prog_en;
-  assign o_done         = done_r;
+  assign o_done         = done_r || recovery_end;
   assign o_timeout      = timeout_r;
   assign o_rdata        = read_done_r ? i_fuse_rdata : '0;
 

@@ -175,4 +175,39 @@ package zmb_repair_pkg;
     logic                  row0_en;    // 0
   } sram_repair_t;
 
+  // ---------------------------------------------------------------------------
+  // Repair controller parts
+  // ---------------------------------------------------------------------------
+  // Fuse arithmetic is done on REPAIR_SPAN_W bits so that a start, a header, a
+  // CRC and the longest payload add up without wrapping.
+  localparam int REPAIR_SPAN_W      = FUSE_ADDR_W + 2;
+  localparam int REPAIR_WORD_ADDR_W = FUSE_ADDR_W - 5;
+  localparam int REPAIR_FILL_W      = $clog2(3 * FUSE_WORD_W + 1);
+  localparam int REPAIR_FRAME_FUSES = SESSION_HEADER_W + SESSION_CRC_W;
+
+  typedef logic [REPAIR_SPAN_W-1:0] repair_span_t;
+  typedef logic [REPAIR_WORD_ADDR_W-1:0] repair_word_addr_t;
+  typedef logic [REPAIR_FILL_W-1:0] repair_fill_t;
+
+  localparam repair_span_t REPAIR_FRAME_SPAN = repair_span_t'(REPAIR_FRAME_FUSES);
+
+  function automatic logic [15:0] repair_crc_feed(input logic [15:0] crc, input logic [31:0] bits,
+                                                  input int count);
+    logic [15:0] value;
+    value = crc;
+    for (int i = 0; i < 32; i++) begin
+      if (i < count) value = crc16_step(value, bits[i]);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [4:0] repair_first_one(input logic [31:0] bits);
+    logic [4:0] index;
+    index = '0;
+    for (int i = 31; i >= 0; i--) begin
+      if (bits[i]) index = 5'(i);
+    end
+    return index;
+  endfunction
+
 endpackage

@@ -468,8 +468,8 @@ module tb_fuse_port
                  "first pulse not right after the setup");
       for (int index = 0; index < 3; index++) begin
         check_that(pulse_ends[index] == pulse_starts[index] + width - 1, "pulse width");
-        check_that(dones[index].cycle == pulse_ends[index] + T_FUSE_REC + 2,
-                   "pulse o_done not right after the recovery");
+        check_that(dones[index].cycle == pulse_ends[index] + T_FUSE_REC + 1,
+                   "pulse o_done not in the first cycle after the recovery");
         if (index > 0)
           check_that(pulse_starts[index] == accepts[index].cycle + 1,
                      "pulse not right after the accept");
@@ -567,6 +567,9 @@ module tb_fuse_port
     clear_records();
     send(FUSE_PULSE, 21);
     drain();
+    // The pulse's o_done comes from busy in the same cycle, so the knob is
+    // set a cycle later, as a macro would change busy only at an edge
+    sample ();
     u_efuse.set_stuck_busy(1'b1);
     send(FUSE_PULSE, 22);
     drain();
@@ -691,7 +694,7 @@ module tb_fuse_port
             check_that(dones[index].rdata === word, "random read data");
           end
           FUSE_PULSE: begin
-            int expected = eff(pulse_width) + T_FUSE_REC + 2;
+            int expected = eff(pulse_width) + T_FUSE_REC + 1;
             if (!request_seen.enable_on) expected += eff(prog_setup);
             check_that(took == expected, $sformatf(
                        "pulse took %0d cycles, expected %0d", took, expected));

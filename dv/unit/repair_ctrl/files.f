@@ -3,6 +3,9 @@ rtl/zmb_repair_encoder.sv
 rtl/zmb_repair_decoder.sv
 rtl/zmb_fuse_sequencer.sv
 rtl/zmb_repair_reg.sv
+rtl/zmb_repair_regs.sv
+rtl/zmb_repair_load.sv
+rtl/zmb_repair_program.sv
 rtl/zmb_repair_ctrl.sv
 dv/model/zmb_efuse_pkg.sv
 dv/model/zmb_efuse_model.sv
