@@ -27,7 +27,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "formal"))
 from draw_mutants import apply_row, read_table  # noqa: E402
 from strip_assertions import rewrite_onehot0, strip  # noqa: E402
 
-TABLE = "dv/mutants/mutants.tsv"
+TABLES = ["dv/mutants/mutants.tsv", "dv/mutants/scan_repair.tsv"]
 WAIVERS = "dv/mutants/waivers.list"
 PROOFS = "dv/mutants/proofs.list"
 PACKAGE = "rtl/zmb_pkg.sv"
@@ -180,14 +180,15 @@ def prove(root, row, eqy_file, parameters, log_dir, jobs, timeout):
 # -----------------------------------------------------------------------------
 def prove_waivers(root, row_ids, log_dir, jobs, timeout):
     """Proofs of the given waived rows. Returns (proofs, problems)."""
-    rows = {row["id"]: row for row in read_table(os.path.join(root, TABLE))}
+    rows = {row["id"]: row for table in TABLES if os.path.exists(os.path.join(root, table))
+            for row in read_table(os.path.join(root, table))}
     entries = read_proofs(os.path.join(root, PROOFS))
     os.makedirs(log_dir, exist_ok=True)
     proofs = []
     problems = []
     for row_id in row_ids:
         if row_id not in rows:
-            problems.append(f"{row_id} is waived but not in {TABLE}")
+            problems.append(f"{row_id} is waived but in no mutant table")
         elif row_id not in entries:
             problems.append(f"{row_id} is waived without a proof in {PROOFS}")
         else:

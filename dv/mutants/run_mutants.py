@@ -16,7 +16,9 @@ import run_tests  # noqa: E402
 from draw_mutants import COLUMNS, apply_row, drawn_units, read_table  # noqa: E402
 from prove_waivers import PROOFS, prove_waivers, read_proofs  # noqa: E402
 
-TABLE = "dv/mutants/mutants.tsv"
+# The flash BIST engine's table and the scan and repair block's own table
+TABLES = ["dv/mutants/mutants.tsv", "dv/mutants/scan_repair.tsv"]
+TABLES_ORDER = {"M": 0, "S": 1}
 ENABLED = "dv/mutants/enabled.list"
 WAIVERS = "dv/mutants/waivers.list"
 
@@ -131,20 +133,25 @@ def main():
         print("0 killed, 0 survived")
         return 0
 
-    table_path = os.path.join(root, TABLE)
-    if not os.path.exists(table_path):
-        print(f"units are enabled but the mutant table {TABLE} is missing")
-        return 1
     if not args.sim or not args.build:
         print("no simulator command: set SIM_RUN and SIM_BUILD or pass --sim and --build")
         return 1
 
-    rows = read_table(table_path)
-    broken = [row for row in rows if len(row) != len(COLUMNS)]
-    if broken:
-        print(f"{len(broken)} rows of {TABLE} do not have {len(COLUMNS)} fields")
-        return 1
-    undrawn = sorted(set(enabled) - drawn_units(table_path))
+    rows = []
+    drawn = set()
+    for table in TABLES:
+        table_path = os.path.join(root, table)
+        if not os.path.exists(table_path):
+            print(f"units are enabled but the mutant table {table} is missing")
+            return 1
+        table_rows = read_table(table_path)
+        broken = [row for row in table_rows if len(row) != len(COLUMNS)]
+        if broken:
+            print(f"{len(broken)} rows of {table} do not have {len(COLUMNS)} fields")
+            return 1
+        rows.extend(table_rows)
+        drawn |= drawn_units(table_path)
+    undrawn = sorted(set(enabled) - drawn)
     if undrawn:
         print(f"enabled but never drawn: {' '.join(undrawn)}")
         return 1
@@ -198,7 +205,7 @@ def main():
     except KeyboardInterrupt:
         print("interrupted")
         return 130
-    results.sort(key=lambda result: int(result.row["id"][1:]))
+    results.sort(key=lambda result: (TABLES_ORDER.get(result.row["id"][0], 9), int(result.row["id"][1:])))
     proved = {row_id for row_id in waived
               if any(proof.row_id == row_id for proof in proofs)
               and all(proof.status == "PASS" for proof in proofs if proof.row_id == row_id)}
