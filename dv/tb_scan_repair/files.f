@@ -15,3 +15,4 @@ dv/tb_scan_repair/tb_scan_repair_w16.sv
 dv/tb_scan_repair/tb_scan_repair_w32.sv
 dv/tb_scan_repair/tb_scan_repair_small.sv
 dv/tb_scan_repair/tb_scan_repair_wide.sv
+dv/tb_scan_repair/tb_sr_formal_bind.sv

@@ -2,7 +2,7 @@
 // tb_sr_formal_bind.sv: proven scan and repair properties in simulation
 // =============================================================================
 
-module tb_sr_formal_checks
+module tb_sr_formal_bind
   import zmb_sn_pkg::*;
 #(
     parameter int CHAIN_BITS = 27,
@@ -64,13 +64,13 @@ module tb_sr_formal_checks
   assert property (follows(i_chain_node_word, i_chain_node_header, i_chain_node_error,
                            i_chain_node_frame_words, i_reg_node_word, i_reg_node_header,
                            i_reg_node_error, i_reg_node_frame_words))
-  else $error("tb_sr_formal_checks: repair chain node framing differs from the register node");
+  else $error("tb_sr_formal_bind: repair chain node framing differs from the register node");
 
   a_core_node_follows :
   assert property (follows(i_core_node_word, i_core_node_header, i_core_node_error,
                            i_core_node_frame_words, i_chain_node_word, i_chain_node_header,
                            i_chain_node_error, i_chain_node_frame_words))
-  else $error("tb_sr_formal_checks: core node framing differs from the repair chain node");
+  else $error("tb_sr_formal_bind: core node framing differs from the repair chain node");
 
   // ---------------------------------------------------------------------------
   // Chain ownership
@@ -81,11 +81,11 @@ module tb_sr_formal_checks
       i_chain_shift == i_node_shift && i_chain_in == i_node_scan_in &&
       i_chain_capture == i_node_capture && i_chain_update == i_node_update &&
       !i_chain_clear && i_node_scan_out == i_chain_out)
-  else $error("tb_sr_formal_checks: chain strobes not the node's while access is held");
+  else $error("tb_sr_formal_bind: chain strobes not the node's while access is held");
 
   a_node_kept_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_access |-> !i_node_scan_out)
-  else $error("tb_sr_formal_checks: node sees the chain without access");
+  else $error("tb_sr_formal_bind: node sees the chain without access");
 
   // ---------------------------------------------------------------------------
   // Autoload time
@@ -120,16 +120,16 @@ module tb_sr_formal_checks
 
   a_autoload_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) loading |-> cycles <= limit)
-  else $error("tb_sr_formal_checks: autoload ran %0d cycles, over its bound of %0d", cycles, limit);
+  else $error("tb_sr_formal_bind: autoload ran %0d cycles, over its bound of %0d", cycles, limit);
 
 endmodule
 
 // Chain access is the one controller flag taken by name, because STATUS shows
 // it only while the register node addresses STATUS
-bind zmb_scan_repair_top tb_sr_formal_checks #(
+bind zmb_scan_repair_top tb_sr_formal_bind #(
     .CHAIN_BITS(N_SRAMS * SRAM_REPAIR_BITS),
     .T_FUSE_ACC(T_FUSE_ACC)
-) u_sr_formal_checks (
+) u_sr_formal_bind (
     .i_clk                   (i_clk),
     .i_rst_n                 (i_rst_n),
     .i_node_rst_n            (node_rst_n),
