@@ -518,3 +518,106 @@ protocol models leave out what section 3 lists. No test ran on silicon or on
 a real flash macro. The fault campaign draws 2,000 single faults. It does
 not try fault pairs, and it does not sweep the fault parameters beyond the
 ranges of the flash model.
+
+Scan and repair block
+=====================
+
+12 Approach
+===========
+
+The scan and repair block is verified against part two of the interface
+specification by a top-level testbench written from that document and the
+top's ports alone. One transaction-level model predicts every output bus
+word and the error line, the chains and strobes of every core, the repair
+chain and the repair pins, and the controller's registers. Its network part
+runs cycle by cycle over every node, and its repair part walks the fuse list,
+encodes sessions and predicts the outcome of each command from the eFuse
+model's contents at the command's start. The parser, the two nodes, the fuse
+port and the repair controller also have testbenches of their own, each with
+an independent model in the testbench. The pass rule of section 1 holds for
+every test.
+
+13 Testbench
+============
+
+13.1 Models
+-----------
+
+The testbench models are listed below.
+
+=================== ==========================================================
+Model               Behaviour
+=================== ==========================================================
+zmb_core_model      Chains of given lengths that shift on the shift enable, a
+                    capture function of the chain state with scan enable low,
+                    update registers, and counts of strobes given with the
+                    wrong scan enable
+zmb_sram_model      512 rows of 64 cells, two spare rows and one spare column
+                    behind the repair pins, stuck-at faults on cells, rows and
+                    columns (spares included), a March self check and the
+                    tester's repair analysis
+zmb_efuse_model     Per-fuse blow state and faults (pre-blown, unblowable,
+                    weak, margin-weak and flaky), busy during a pulse and its
+                    recovery, and a count of every pin protocol error of the
+                    specification's section 18
+=================== ==========================================================
+
+The fuse contents survive every reset of the design, so a test can program,
+reset the block and check the autoload.
+
+13.2 Invariants
+---------------
+
+These invariants are checked in every top-level test, as assertions bound
+into the top or as checks of the scoreboard: every enabled node shifts
+exactly once per frame, and the register node, the repair chain node and
+the first core node agree on every packet boundary one cycle apart; chain
+controls are low while a reset is low, and the error line stays high until a
+reset; the repair chain has one owner, and while the tester holds access the
+chain follows the repair chain node; no pulse runs without the program
+enable, outside PROGRAM or outside the session's fuses; no fuse address
+reaches FUSE_BITS; o_repair_valid rises only after the update of the applied
+session; the eFuse model counts no protocol error.
+
+13.3 Tests
+----------
+
+The top-level tests run on five tops: BUS_WIDTH 8, 16 and 32 with two or
+three cores, a smallest top of one chain and 64 fuses, and a wide top of
+five cores of 32 chains. Repair tests also run on a top of 1,024 fuses and 12
+SRAMs. They cover each packet type at every bus width with counts of 0 and
+more, back-to-back packets of every type, random valid gaps, frames of 1 to
+255 words, slots at the last lane, every single and double header bit error
+and every reserved type, each reset alone at every word position of seven
+packet kinds and in random traffic, the tests found by the protocol model of
+the framing, each review row of the plan (design review, section 6), every
+command result and refusal, commands during commands and during the
+autoload, both resets during commands, pulses and each autoload pass, and a
+full SRAM repair flow from injected faults to the autoload after a reset.
+
+14 Targets
+==========
+
+The targets of the block are measured in ``make test`` and printed as
+``TARGET`` lines: bus throughput and latency and shifts per frame
+(sr_net_targets_*), autoload time (sr_rep_autoload_time*,
+repair_ctrl_*_list) and PROGRAM time at one pulse, many pulses, a dense image
+and the reset pulse width (sr_rep_program_time*, repair_ctrl_*program).
+``make campaign`` runs the repair campaign of 1,000 single faults in six
+classes and prints its misses by class, and sr_rep_campaign_small runs a
+fixed-seed subset of it in ``make test``.
+
+15 Formal proofs and mutants
+============================
+
+``make formal`` proves four properties of the block at small sizes, each a
+full proof by k-induction: two chained parsers at BUS_WIDTH 8 agree on every
+word's meaning one cycle apart under any stream, gaps, failing headers and
+resets (sr_framing); a scan node shifts exactly once per frame and never
+outside a SCAN payload (sr_scan_shift); the repair chain follows the repair
+chain node exactly while access is held and no strobe reaches it otherwise
+(sr_chain_owner); and pulses come only with the program enable and inside a
+PROGRAM (sr_program_pulse). The pulse addresses and the autoload time bound
+are not in the proof set. The mutant table of the block has 30 rows drawn
+by shuf over its units, half in control logic, and ``make mutants`` runs
+them with the engine's rows.
