@@ -65,6 +65,15 @@ module zmb_repair_program
   localparam span_t LENGTH_MAX = span_t'(16'hFFFF);
   // verilog_format: on
 
+  // Fuses of a segment, bit 0 first
+  function automatic logic [31:0] segment_mask(seg_len_t length);
+    logic [31:0] mask;
+    for (int i = 0; i < 32; i++) begin
+      mask[i] = (length > seg_len_t'(i));
+    end
+    return mask;
+  endfunction
+
   typedef enum logic [3:0] {
     S_IDLE,
     S_PRG_CAPTURE,
@@ -102,6 +111,8 @@ module zmb_repair_program
   logic       [       31:0] seg_bits_nxt;
   seg_len_t                 seg_len_r;
   seg_len_t                 seg_len_nxt;
+  logic       [       31:0] seg_mask_r;
+  logic       [       31:0] seg_mask_nxt;
   span_t                    seg_addr_r;
   span_t                    seg_addr_nxt;
   span_t                    retry_addr_r;
@@ -159,12 +170,16 @@ module zmb_repair_program
   // ---------------------------------------------------------------------------
   logic         timed_out;
   logic         pulse_free;
-  logic  [31:0] seg_mask;
   logic  [31:0] seg_diff;
+  logic  [31:0] diff_below;
+  logic  [31:0] diff_first;
+  logic         diff_unexpected;
   logic  [ 4:0] pulse_index;
   logic  [ 4:0] diff_index;
   span_t        diff_addr;
+  logic         retry_hit;
   logic  [ 3:0] pulses_now;
+  logic         pulses_spent;
   logic  [ 4:0] retry_offset;
   logic  [ 3:0] pulse_limit;
   logic         seg_take;
@@ -176,14 +191,39 @@ module zmb_repair_program
   // that the next pulse starts right after the recovery
   assign pulse_free = (!i_req_pending || i_done) && !timed_out;
 
-  assign seg_mask = (seg_len_r == seg_len_t'(32)) ? '1 : ((32'd1 << seg_len_r) - 1'b1);
-  assign seg_diff = (i_window ^ seg_bits_r) & seg_mask;
   assign pulse_index = repair_first_one(seg_bits_r);
-  assign diff_index = repair_first_one(seg_diff);
-  assign diff_addr = seg_addr_r + span_t'(diff_index);
-  assign pulses_now = (diff_addr == retry_addr_r) ? retry_count_r : 4'd1;
   assign retry_offset = 5'(retry_addr_r - seg_addr_r);
   assign pulse_limit = (i_max_pulses == '0) ? 4'd1 : i_max_pulses;
+
+  // Verify compare
+  // The compare can put up a pulse request and a consume in its own cycle,
+  // so every term of that decision is kept shallow. The mask is kept in
+  // flops beside the length, the first difference comes from a prefix OR,
+  // and a repeated failure can only be bit 0, because the retry cut moves
+  // the segment start to that fuse.
+  assign seg_diff = (i_window ^ seg_bits_r) & seg_mask_r;
+
+  always_comb begin
+    diff_below = {seg_diff[30:0], 1'b0};
+    for (int level = 0; level < 5; level++) begin
+      diff_below = diff_below | (diff_below << (1 << level));
+    end
+  end
+
+  assign diff_first = seg_diff & ~diff_below;
+  assign diff_unexpected = |(diff_first & ~seg_bits_r);
+
+  always_comb begin
+    diff_index = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (diff_first[i]) diff_index = diff_index | 5'(i);
+    end
+  end
+
+  assign diff_addr = seg_addr_r + span_t'(diff_index);
+  assign retry_hit = seg_diff[0] && (seg_addr_r == retry_addr_r);
+  assign pulses_now = retry_hit ? retry_count_r : 4'd1;
+  assign pulses_spent = retry_hit ? (retry_count_r >= pulse_limit) : (pulse_limit == 4'd1);
 
   // Segments of the program and verify passes: header, tokens, CRC
   assign enc_session = (state_r == S_PRG_PULSE) || (state_r == S_PRG_VERIFY);
@@ -321,13 +361,13 @@ module zmb_repair_program
           if (seg_diff == '0) begin
             o_consume     = fill_t'(seg_len_r);
             seg_valid_nxt = 1'b0;
-          end else if (!seg_bits_r[diff_index]) begin
+          end else if (diff_unexpected) begin
             outcome_nxt   = RES_FUSE_UNEXPECTED;
             o_fail_write  = 1'b1;
             o_fail_addr   = fuse_addr_t'(diff_addr);
             o_stream_stop = 1'b1;
             state_nxt     = S_PRG_DRAIN;
-          end else if (pulses_now >= pulse_limit) begin
+          end else if (pulses_spent) begin
             outcome_nxt   = RES_FUSE_NOT_BLOWN;
             o_fail_write  = 1'b1;
             o_fail_addr   = fuse_addr_t'(diff_addr);
@@ -439,6 +479,8 @@ module zmb_repair_program
     end
   end
 
+  assign seg_mask_nxt = segment_mask(seg_len_nxt);
+
   // ---------------------------------------------------------------------------
   // Flops
   // ---------------------------------------------------------------------------
@@ -474,6 +516,12 @@ module zmb_repair_program
     end
   end
 
+  // The mask follows the length in every cycle and is used only with a
+  // segment, so it needs no reset
+  always_ff @(posedge i_clk) begin
+    seg_mask_r <= seg_mask_nxt;
+  end
+
   assign o_busy     = (state_r != S_IDLE);
   assign o_idle_nxt = (state_nxt == S_IDLE);
   assign o_state    = state_r;
@@ -491,5 +539,16 @@ module zmb_repair_program
   a_pulse_in_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && (o_req_op == FUSE_PULSE) |->
       (span_t'(o_req_addr) >= span_t'(i_fuse_end)) && (span_t'(o_req_addr) < session_end_r));
+
+  a_retry_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == S_PRG_VERIFY) && seg_valid_r && (seg_diff != '0) |->
+      retry_hit == (diff_addr == retry_addr_r));
+
+  // verilog_format: off
+  a_segment_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   seg_valid_r |-> seg_mask_r == segment_mask(seg_len_r));
+  // verilog_format: on
 
 endmodule
