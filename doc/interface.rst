@@ -1534,7 +1534,8 @@ Watchdog                                  BUSY_TIMEOUT 1              cleared ch
 
 A header that fails its check counts as a failed session, so FALLBACK is
 set when such a header follows the applied session. SESSIONS bits 31:16
-read 0 when no session was applied, and the session counters stop at 255.
+read 0 when no session was applied (APPLY_FAILED and a timeout included),
+and the session counters stop at 255.
 HEADER_ERROR and LIST_FULL report how the list ended. LOADED is set when the
 autoload or LOAD reached the end of the list without a header error and
 ended without a timeout, and PROGRAM needs it. After a timeout FUSE_END
@@ -1656,7 +1657,8 @@ Bit       Name         Meaning
 9         CMD_REFUSED  A command was written while another ran
 10        LIST_FULL    The list ended with fewer than 32 fuses left
 11        LOADED       FUSE_END is known, PROGRAM can run
-15:12     COMMAND      Code of the running or last command
+15:12     COMMAND      Code of the running or last command, 0 until the first
+                       command after the block reset
 ========= ============ ==========================================================
 
 The result codes are listed below.

@@ -11,6 +11,11 @@ This is release 1.0. Both variants have every feature of the requirements,
 every sign-off check of the release passed from a clean clone (section
 Release 1.0 below), and no known issue leads to data corruption or a hang.
 
+The repository also holds a second block, a packetized scan network with
+fuse-based SRAM repair (section Scan and repair block below). Every unit of
+it runs at its top and passes its tests, but it has not been signed off: its
+layout, full formal set and coverage closure are still to be done.
+
 ## Block diagram
 
 ```
@@ -146,8 +151,9 @@ builds are listed in `pnr/builds.mk`. Layout runs outside CI.
 ## Known issues
 
 Each item below is also listed, with its reason, in `dv/known_issues.list`.
-No test fails in `make test`, and none of the items is a release blocker:
-none corrupts data, hangs, or leaves a feature out.
+For the flash BIST engine no test fails in `make test`, and none of its items
+is a release blocker: none corrupts data, hangs, or leaves a feature out.
+The items of the scan and repair block follow the engine's.
 
 | Item | State |
 |---|---|
@@ -156,18 +162,91 @@ none corrupts data, hangs, or leaves a feature out.
 | Mutant draw | The first 30 rows were drawn by the draw script from a fixed seed, not with shuf. Later rows, from M31, are drawn with shuf. |
 | Mutant M03 | Its line was removed by the abort fix. M31, drawn later, takes its place, so 30 of the 31 rows run. |
 | Coverage exclusions | The exclusion check of `make coverage` runs only the unit testbenches of the units that hold exclusions, so a pragma whose item only another testbench reaches goes unnoticed. |
+| PROGRAM time at the shortest pulses | With 450 pulses of 6 cycles PROGRAM takes 7,451 cycles against a bound of 7,393, because each pulse costs one cycle beyond its width and recovery. Longer pulses meet the bound. |
+| Mutant survivors S02, S04, S14, S19 | Four rows of the scan and repair table survive their tests, and none is waived or proved equivalent yet. |
+| Autoload at T_FUSE_ACC 1 or 2 | The check pass takes one token a cycle, so a short chain with many small sessions could miss the autoload bound. Not measured. |
+| Pulse address of a defective chain | Nothing in the program pass stops a pulse past the sized session if the chain returns a different image between rotations. An assertion checks it in simulation. |
+
+## Scan and repair block
+
+The scan and repair block gives a tester access to the scan chains of
+several cores and to the repair registers of the chip's SRAMs through one
+packet bus, and keeps SRAM repairs in an eFuse array. It runs on the same
+clock and flow as the engine and shares no port with it. Its interface is
+specified in part two of `doc/interface.rst`, and its C header is
+`sw/zmb_scan_repair.h`.
+
+```
+ i_sn_valid, i_sn_data ─> zmb_sn_reg_node ─> zmb_sn_scan_node ─> zmb_sn_scan_node ... ─> o_sn_valid, o_sn_data, o_sn_error
+                          (node 0)           (node 1, repair      (node 2 + i, core i)
+                             │ registers      chain)  │
+                          zmb_repair_ctrl <───────────┘ shift, capture, update while access is held
+                          (zmb_repair_regs, zmb_repair_load, zmb_repair_program,
+                           zmb_repair_encoder, zmb_repair_decoder)
+                             │                     │ shift, capture, update, clear
+                          zmb_fuse_sequencer    zmb_repair_reg (SRAM 0) ... zmb_repair_reg (SRAM N-1)
+                             │                     │ repair pins
+                          eFuse macro           SRAMs
+```
+
+Features:
+
+- Packets of 32-bit headers with a CRC-6 check over a bus of 8, 16 or 32
+  lanes, one cycle per node, with valid gaps anywhere and no stall. WRITE and
+  READ of node and instrument registers with an increment flag, SCAN frames
+  with a slot of up to MAX_CHAINS lanes per node, CAPTURE with a timed window
+  and UPDATE. A failing or reserved header puts every node into an error
+  state that forwards the stream and raises `o_sn_error`.
+- Scan nodes shift exactly once per frame and return each chain's tail bit
+  in the frame of its shift.
+- Autoload of the SRAM repair chain after the block reset and on LOAD: check
+  pass, apply pass of the last good session only, one rerun, fallback to the
+  session before a bad newest one, end of list at an all-zero header or a
+  full array.
+- PROGRAM of the applied repair as a new session with the key, a size pass
+  with fit check, a program pass and a verify pass at margin with re-pulses
+  up to MAX_PULSES, and a failing fuse address. READ_FUSE, CHAIN_ACCESS and
+  CHAIN_RELEASE, one command at a time.
+- Sessions coded as zero runs of 1 to 256 and 8-bit literals in 9 fuses, with
+  a CRC-8 header check and a CRC-16 over the session.
+
+Measured results, on the small test tops (BUS_WIDTH 8, 16 and 32, two to
+five cores, four SRAMs of 27 bits, 256 or 1,024 fuses) unless stated:
+
+| Target | Limit | Measured | Make target |
+|---|---|---|---|
+| Bus throughput and latency | one word a cycle, one cycle per node | 1.000 words a cycle, N_CORES + 2 cycles, at every width | `make test` (sr_net_targets_*) |
+| Shifts per frame | exactly one per enabled node | exactly one in every frame of every test top | `make test` (sr_net_targets_*) |
+| Autoload time | 1.05 x (CHAIN_BITS x apply passes + fuse words read x (T_FUSE_ACC + 1)) + 64 | 143 of 209 cycles, 509 of 641 at 1,024 fuses, 1,213 of 1,328 at full size | `make test` (sr_rep_autoload_time*, repair_ctrl_full_dense_list) |
+| PROGRAM time | 1.05 x (pulses x (PULSE_WIDTH + recovery) + PROG_SETUP + 3 x CHAIN_BITS + fuse words read x (T_FUSE_ACC + 1)) + 64 | met at one pulse, with a dense image, at the reset pulse width and at full size. Missed with 450 pulses of 6 cycles: 7,451 of 7,393 cycles (known issue) | `make test` (sr_rep_program_time*, repair_ctrl_full_program) |
+| Repair campaign, 1,000 single faults | no wrong repair reported as good | 0 missed: 490 repaired, 510 ended in an error status | `make campaign` (campaign-repair) |
+| Protocol model of the framing | no error within five minutes | 150,212 states in 34 s, no error | `make model` |
+| Clock, full-size build | 64 MHz, slow corner | +0.703 ns worst setup slack (+1.330 ns by the layout estimate), 22,765 cells, 3,824 flops, 359,403 um2 | `make synth` (synth-scan_repair) |
+
+The full-size build (BUS_WIDTH 16, four cores of 16 chains, 32 SRAMs of 27
+bits, 2,048 fuses) is synthesized by `make synth`. The checks that run on
+the block and their state are listed below. Layout, gate-level runs and
+equivalence of the block's netlists have not been run.
+
+| Check | Make target | State |
+|---|---|---|
+| Lint and elaboration check of the third build | `make lint`, `make elab` | clean |
+| Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue) |
+| Mutants of the block's own table | `make mutants` | 26 of 30 rows killed, four survivors listed as known issues |
+| Formal proofs | `make formal` | four full proofs: packet framing of two nodes, one shift per frame, one owner of the repair chain, pulses only with the enable inside PROGRAM. Pulse addresses and the autoload bound are not yet in the proof set |
 
 ## Directory layout
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, one module a file, and the file lists `shared.f` and `dedicated.f` |
-| `sw/` | C register headers of both variants |
+| `rtl/` | RTL, one module a file, and the file lists `shared.f`, `dedicated.f` and `scan_repair.f` |
+| `sw/` | C register headers of both variants and of the scan and repair block |
 | `dv/unit/` | Unit testbenches |
 | `dv/tb/` | Top-level testbench of the shared variant, its reference model and the C driver test |
 | `dv/tb_dedicated/` | Top-level testbench of the dedicated variant |
-| `dv/campaign/` | ROM March run time and fault campaign |
-| `dv/model/` | Flash macro model |
+| `dv/tb_scan_repair/` | Top-level testbench of the scan and repair block and its reference model |
+| `dv/campaign/` | ROM March run time, fault campaign and repair campaign |
+| `dv/model/` | Flash macro, eFuse macro, SRAM and core models |
 | `dv/protocol/` | Protocol models (Murphi) |
 | `dv/mutants/` | Mutant table and scripts |
 | `dv/soak/` | Longer random runs of the soak |
@@ -195,5 +274,5 @@ versions, and which tool runs each step, are listed in `tools/README.rst`.
 | `make synth` | Full-size synthesis and timing of each shipped build (not in CI) |
 | `make pnr` | Layout of both builds at two corners, equivalence and gate-level tests (not in CI); `pnr-layout`, `pnr-report`, `pnr-equiv` and `pnr-gate` run the steps |
 | `make model` | Protocol models (not in CI, needs the Debian package rumur) |
-| `make campaign` | The full fault campaign on the dedicated build (not in CI) |
+| `make campaign` | The full fault campaign on the dedicated build (`campaign-flash`) and the repair campaign of the scan and repair block (`campaign-repair`), not in CI |
 | `make soak` | The random top-level tests on SOAK_SEEDS new seeds from SOAK_FIRST (not in CI) |
