@@ -17,6 +17,8 @@ prep -top zmb_dedicated_formal
 [files]
 zmb_pkg.sv
 zmb_pulse_timer.sv
+zmb_flash_pins.sv
+zmb_flash_verify.sv
 zmb_flash_sequencer.sv
 zmb_func_arbiter.sv
 zmb_wrapper_serial.sv
@@ -27,6 +29,8 @@ zmb_dedicated_formal.sv
 [file files.f]
 zmb_pkg.sv
 zmb_pulse_timer.sv
+zmb_flash_pins.sv
+zmb_flash_verify.sv
 zmb_flash_sequencer.sv
 zmb_func_arbiter.sv
 zmb_wrapper_serial.sv

@@ -18,11 +18,13 @@ depth 52
 smtbmc yices
 
 [script]
-read_slang --no-implicit-memories zmb_pkg.sv zmb_pulse_timer.sv zmb_flash_sequencer.sv zmb_flash_sequencer_formal.sv --top zmb_flash_sequencer_formal -G CHECK_PROTOCOL=0 -G PROGRESS_LIMIT=48 -G SECTOR_BITS=0 -G COL_BITS=0 -G WIDTH_MAX=1 -G PRESCALE_MAX=0
+read_slang --no-implicit-memories zmb_pkg.sv zmb_pulse_timer.sv zmb_flash_pins.sv zmb_flash_verify.sv zmb_flash_sequencer.sv zmb_flash_sequencer_formal.sv --top zmb_flash_sequencer_formal -G CHECK_PROTOCOL=0 -G PROGRESS_LIMIT=48 -G SECTOR_BITS=0 -G COL_BITS=0 -G WIDTH_MAX=1 -G PRESCALE_MAX=0
 prep -top zmb_flash_sequencer_formal
 
 [files]
 zmb_pkg.sv
 zmb_pulse_timer.sv
+zmb_flash_pins.sv
+zmb_flash_verify.sv
 zmb_flash_sequencer.sv
 zmb_flash_sequencer_formal.sv

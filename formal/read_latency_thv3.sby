@@ -15,6 +15,8 @@ prep -top zmb_shared_formal
 [files]
 zmb_pkg.sv
 zmb_pulse_timer.sv
+zmb_flash_pins.sv
+zmb_flash_verify.sv
 zmb_flash_sequencer.sv
 zmb_func_arbiter.sv
 zmb_shared_top.sv
@@ -24,6 +26,8 @@ zmb_shared_formal.sv
 [file files.f]
 zmb_pkg.sv
 zmb_pulse_timer.sv
+zmb_flash_pins.sv
+zmb_flash_verify.sv
 zmb_flash_sequencer.sv
 zmb_func_arbiter.sv
 zmb_shared_top.sv

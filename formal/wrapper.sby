@@ -20,6 +20,8 @@ zmb_address_gen.sv
 zmb_op_queue.sv
 zmb_march_decoder.sv
 zmb_pulse_timer.sv
+zmb_flash_pins.sv
+zmb_flash_verify.sv
 zmb_flash_sequencer.sv
 zmb_fail_log.sv
 zmb_histogram.sv
@@ -34,6 +36,8 @@ zmb_address_gen.sv
 zmb_op_queue.sv
 zmb_march_decoder.sv
 zmb_pulse_timer.sv
+zmb_flash_pins.sv
+zmb_flash_verify.sv
 zmb_flash_sequencer.sv
 zmb_fail_log.sv
 zmb_histogram.sv

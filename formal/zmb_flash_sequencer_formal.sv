@@ -288,14 +288,16 @@ module zmb_flash_sequencer_formal
     assign pulse_due = u_dut.state_r == STATE_WAIT && u_dut.action_r == ACTION_PULSE;
 
     program_only_in_pulse :
-    assert property (@(posedge i_clk) !check || !u_dut.prog_r || u_dut.state_r == STATE_PULSE);
+    assert property (@(posedge i_clk)
+      !check || !u_dut.u_pins.prog_r || u_dut.state_r == STATE_PULSE);
 
     erase_only_in_pulse_or_parked :
     assert property (@(posedge i_clk)
-      !check || !u_dut.erase_r ||
-        (u_dut.phase_r == PHASE_ERASE &&
+      !check || !u_dut.u_pins.erase_r ||
+        (u_dut.u_verify.phase_r == PHASE_ERASE &&
          (u_dut.state_r == STATE_PULSE ||
-          (u_dut.state_r == STATE_WAIT && u_dut.action_r == ACTION_RESUME && u_dut.suspend_r))));
+          (u_dut.state_r == STATE_WAIT && u_dut.action_r == ACTION_RESUME &&
+           u_dut.u_pins.suspend_r))));
 
     pulse_stops_only_for_preempt :
     assert property (@(posedge i_clk)
@@ -304,11 +306,13 @@ module zmb_flash_sequencer_formal
     next_pulse_below_maximum :
     assert property (@(posedge i_clk)
       !check || !pulse_due ||
-        (u_dut.phase_r == PHASE_SOFT ? u_dut.soft_r < SOFT_PULSES_MAX : u_dut.pulses_r < PULSES_MAX));
+        (u_dut.u_verify.phase_r == PHASE_SOFT ? u_dut.u_verify.soft_r < SOFT_PULSES_MAX :
+                                                u_dut.u_verify.pulses_r < PULSES_MAX));
 
     pulse_counts_within_maxima :
     assert property (@(posedge i_clk)
-      !check || (u_dut.pulses_r <= PULSES_MAX && u_dut.soft_r <= SOFT_PULSES_MAX));
+      !check ||
+        (u_dut.u_verify.pulses_r <= PULSES_MAX && u_dut.u_verify.soft_r <= SOFT_PULSES_MAX));
 
     timer_within_widths :
     assert property (@(posedge i_clk)
@@ -318,8 +322,8 @@ module zmb_flash_sequencer_formal
 
     codes_valid :
     assert property (@(posedge i_clk)
-      !check || (u_dut.phase_r <= PHASE_LAST && u_dut.check_phase_r <= PHASE_LAST &&
-                 u_dut.action_r <= ACTION_RESUME));
+      !check || (u_dut.u_verify.phase_r <= PHASE_LAST &&
+                 u_dut.u_verify.check_phase_r <= PHASE_LAST && u_dut.action_r <= ACTION_RESUME));
   end
 
 endmodule

@@ -57,6 +57,47 @@ package zmb_pkg;
   } flash_rsp_t;
 
   // ---------------------------------------------------------------------------
+  // Flash sequencer (control, op datapath and pin side)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    PH_READ       = 3'd0,
+    PH_PROGRAM    = 3'd1,
+    PH_ERASE      = 3'd2,
+    PH_OVER_ERASE = 3'd3,
+    PH_SOFT       = 3'd4
+  } seq_phase_e;
+
+  typedef enum logic [2:0] {
+    STROBE_HOLD    = 3'd0,  // strobes as they are
+    STROBE_READ    = 3'd1,  // new read access
+    STROBE_PROGRAM = 3'd2,  // program pulse, new or resumed
+    STROBE_ERASE   = 3'd3,  // erase pulse, new or resumed
+    STROBE_SPLIT   = 3'd4,  // program dropped, erase suspended
+    STROBE_RELEASE = 3'd5,  // parked erase kept only under the preempt
+    STROBE_STOP    = 3'd6   // program and erase dropped
+  } seq_strobe_e;
+
+  typedef enum logic [2:0] {
+    REC_NONE        = 3'd0,
+    REC_TIMEOUT_END = 3'd1,
+    REC_ABORT       = 3'd2,
+    REC_TIMEOUT     = 3'd3,
+    REC_END         = 3'd4
+  } seq_record_e;
+
+  // Steps of the op datapath, one cycle each
+  typedef struct packed {
+    logic        load;     // op taken from the queue
+    logic        pulse;    // new pulse (counts, address, first data)
+    logic        read;     // new read of the next word
+    logic        sample;   // read data taken
+    logic        advance;  // sweep reads ahead of the check
+    logic        restore;  // back to the word still to be checked
+    logic        check;    // sampled word judged
+    seq_record_e record;   // end, abort and timeout records
+  } seq_step_t;
+
+  // ---------------------------------------------------------------------------
   // March element (WIR payload)
   // ---------------------------------------------------------------------------
   // Op codes 4 to 7 are reserved and refused by the decoder

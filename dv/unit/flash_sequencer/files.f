@@ -1,5 +1,7 @@
 rtl/zmb_pkg.sv
 rtl/zmb_pulse_timer.sv
+rtl/zmb_flash_pins.sv
+rtl/zmb_flash_verify.sv
 rtl/zmb_flash_sequencer.sv
 +incdir+dv/unit/flash_sequencer
 dv/unit/flash_sequencer/tb_flash_sequencer.sv
