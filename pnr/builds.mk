@@ -4,10 +4,10 @@
 
 # Each build names its top, its file list and the top parameters that differ
 # from the shipped defaults, as NAME=VALUE words. The shared build is laid out
-# at full size. The dedicated build has 115,074 cells at full size (make
-# synth), past the 40,000 at which a block is laid out reduced, so it keeps
-# one macro port and the full macro geometry, 37,536 cells (make pnr). Every
-# unit is present, and only the per-macro wrappers and links are fewer.
+# at full size. At full size the dedicated build is past the 40,000 cells at
+# which a block is laid out reduced, so it keeps one macro port and the full
+# macro geometry. Every unit is present, and only the per-macro wrappers and
+# links are fewer.
 PNR_BUILDS := shared dedicated
 
 PNR_TOP_shared        := zmb_shared_top
