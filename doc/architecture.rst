@@ -29,7 +29,8 @@ Shared definitions       zmb_pkg                                        Element,
 March element decoder    zmb_march_decoder, zmb_op_queue                Checks the element, walks the range, issues ops
 Address generator        zmb_address_gen                                Binary, Gray and LFSR order, up and down
 Background generator     zmb_background_gen                             ceil(log2 W) + 1 patterns and inverses
-Flash sequencer          zmb_flash_sequencer, zmb_pulse_timer           One macro operation at a time, verify loops
+Flash sequencer          zmb_flash_sequencer, zmb_flash_verify,         One macro operation at a time, verify loops
+                         zmb_flash_pins, zmb_pulse_timer
 Diagnosis                zmb_result_diag, zmb_fail_log, zmb_histogram   Compare, fail log, overflow, ERR, histogram
 Wrapper                  zmb_wrapper, zmb_wrapper_serial                WIR, lock, registers, serial front end
 Test access              zmb_apb_regs, zmb_controller, zmb_link_master  APB4 block, or controller with serial links
@@ -73,15 +74,41 @@ next word has started already. It is completed and its data dropped. The
 pulse timer counts only cycles with the pulse applied, so a split program
 pulse or a suspended erase keeps its remaining width.
 
+The sequencer is built from three modules: its control, its op datapath and
+its pin strobes. The table below lists what each module holds.
+
+=================== ==============================================================
+Module              Content
+=================== ==============================================================
+zmb_flash_sequencer State machine, grant (yield), busy watchdog, element and abort
+                    flags, op hand-over, pulse timer
+zmb_flash_verify    Current op, phase, sweep word, pulse counts, sampled read word
+                    and its checks, result records, address, data and margin pins
+zmb_flash_pins      Read, program, erase, mass erase and suspend pins, read access
+                    timer, live preempt hold-off
+=================== ==============================================================
+
+In every cycle the state machine gives the op datapath its steps
+(``seq_step_t``): op taken, new pulse, new read, read data taken, sweep read
+ahead, return to the word still to be checked, check, and the end, abort and
+timeout records. The datapath answers from its registers and the pulse
+limits alone with op done, pulse again, read the next word, read ahead and
+the discard of a sweep read, so its answers never depend on the steps of the
+same cycle. The state machine drives the strobes through a command
+(``seq_strobe_e``): new read, program or erase pulse, split, release of a
+parked erase, and stop. The pin side ends a read after T_ACC cycles on its
+own. In reset, the pin side holds suspend and the op datapath holds address,
+data and margin until busy is low.
+
 Preemption is handled at three points. A live preempt lowers program, raises
 suspend and holds off a new erase or a new read access at once, which keeps
 the functional read latency within L_idle + 4 for T_ACC up to 4. It enters
-only the last gates of those pins. A held-off access leaves the sequencer in
-its read state with read low. It then waits with the grant given, or
-returns to the check of a failing sweep word. Every other decision uses a
-registered copy of preempt, which keeps the 72-bit checks off the path from
-the AHB address. The yield flop tells the arbiter that no read is in flight
-and no pulse is applied.
+only the last gates of those pins, on the pin side. A held-off access leaves
+the sequencer in its read state with read low. It then waits with the grant
+given, or returns to the check of a failing sweep word. Every other decision
+uses a registered copy of preempt, which keeps the 72-bit checks off the path
+from the AHB address. The yield flop tells the arbiter that no read is in
+flight and no pulse is applied.
 
 2.3 Diagnosis
 -------------

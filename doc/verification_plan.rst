@@ -358,20 +358,21 @@ own summary of line points (statement blocks and case items) and branch
 points (the arms of if and ?:). The target passes when both reach 90% and
 every cover point of section 5 is hit.
 
-Seven items are excluded in the RTL by Verilator's coverage_off and
+Six items are excluded in the RTL by Verilator's coverage_off and
 coverage_on pragmas, each with its reason on the line of the pragma: two
-functions that run only at elaboration, the case items of the sequencer's
-margin function, which Verilator does not count, and four defaults that no
-valid state reaches. The summary lists them, and a pragma without a reason
-or without its closing pragma fails the target.
+functions that run only at elaboration and four defaults that no valid state
+reaches. The summary lists them, and a pragma without a reason or without
+its closing pragma fails the target. The sequencer's margin function sets
+its result in each case item and returns once, because case items that end
+in a return are not counted.
 
 A pragma that no longer hides an unreachable item would go unnoticed, because
 Verilator builds no point for the lines it excludes. ``make coverage``
 therefore also runs an exclusion check. It copies the repository into the
 build folder with every pragma blanked to spaces, so that lines and columns
 stay in place, builds the unit testbench of each unit that holds an
-exclusion (address generator, background generator, controller, sequencer,
-decoder and diagnosis) from that copy, and runs their tests again. Every line
+exclusion (address generator, background generator, controller, decoder and
+diagnosis) from that copy, and runs their tests again. Every line
 and branch point between a pair of pragmas must exist in that build and have
 no hit. A pair that hides no point, a failed build or test, or a hit fails
 the target. The check takes the unit testbenches only, because a second pass
@@ -406,8 +407,15 @@ each line and then its fault, reading a byte stream made from the seed, and
 lines that a row already names are left out. The line of M03 was removed
 when an abort that meets a preempted erase was changed to park the erase
 first, so M03 is reported as line gone. M31 was drawn by ``shuf`` with seed
-2 over the control lines of the 17 drawn units to take its place, so 30 of
-the 31 rows run.
+2 over the control lines of the 17 drawn units to take its place.
+
+When the sequencer was split into three modules, its rows followed their
+lines into the new files with their faults unchanged. Four of those lines
+now stand for several old ones: M05 and M13 raise program and erase for
+every pulse on the pin side, M26 returns every failing sweep word to its
+check, and M30 sets the margin of every new read. The line of M23, the
+margin of a sweep read, was merged into the line of M30, so M23 is reported
+as line gone and 29 of the 31 rows run.
 
 M13 and M28 are caught by sweep tests that step an abort or preempt from 6
 cycles before to 3 after a point measured in an undisturbed run. M11 is

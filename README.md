@@ -25,8 +25,8 @@ Release 1.0 below), and no known issue leads to data corruption or a hang.
            flash macro 0..N_MACROS-1
 
   zmb_wrapper: zmb_march_decoder (zmb_address_gen, zmb_background_gen, zmb_op_queue)
-               ─> zmb_flash_sequencer (zmb_pulse_timer) ─> zmb_result_diag
-                  (zmb_fail_log, zmb_histogram)
+               ─> zmb_flash_sequencer (zmb_flash_verify, zmb_flash_pins, zmb_pulse_timer)
+               ─> zmb_result_diag (zmb_fail_log, zmb_histogram)
 ```
 
 ## Features
@@ -87,12 +87,12 @@ T_ACC + 1 cycles.
 | Fault detection, 2,000 single faults, shared build | 98% | 100.00% in every class | `make test` (campaign_shared) |
 | Fault detection, 2,000 single faults, dedicated build | 98% | 100.00% in every class | `make campaign` |
 | Gate program disturb inside one word | every ordered bit pair | 5,112 of 5,112 pairs detected | `make test` (campaign_gpd_pairs) |
-| Line and branch coverage of the RTL | 90% | 99.3% of line points (441 of 444), 99.6% of branch points (458 of 460), 19 of 19 cover points | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most two waived | 29 of the 30 rows that run killed, M29 proved equivalent (31 rows, M03's line gone) | `make mutants` |
+| Line and branch coverage of the RTL | 90% | 99.4% of line points (466 of 469), 99.6% of branch points (492 of 494), 19 of 19 cover points | `make coverage` |
+| Mutants | every row killed or proved equivalent, at most two waived | 28 of the 29 rows that run killed, M29 proved equivalent (31 rows, the lines of M03 and M23 gone) | `make mutants` |
 | Formal proofs | every job a full proof | 23 of 23 full proofs | `make formal` |
 | Protocol models | no error within five minutes | preempt 48,540 states in 36 s, result_stream 2,133 states in 1 s, no error | `make model` |
-| Clock, full-size shared build | 64 MHz, slow corner | +1.400 ns worst setup slack, 31,190 cells, 6,170 flops, 525,060 um2 | `make synth` |
-| Clock, full-size dedicated build | 64 MHz, slow corner | +1.410 ns worst setup slack, 119,260 cells, 24,413 flops, 2,037,649 um2 | `make synth` |
+| Clock, full-size shared build | 64 MHz, slow corner | +1.490 ns worst setup slack, 31,021 cells, 6,170 flops, 523,839 um2 | `make synth` |
+| Clock, full-size dedicated build | 64 MHz, slow corner | +1.490 ns worst setup slack, 119,494 cells, 24,413 flops, 2,043,002 um2 | `make synth` |
 | Layout, shared build (full size), slow and fast corners | 64 MHz, setup and hold slack at least 0, every net routed, no DRC | setup +2.429 and +2.658 ns, hold +0.277 and +0.180 ns, 41,091 cells, 628,503 um2, 41,457 of 41,457 nets routed, 0 DRC | `make pnr` |
 | Layout, dedicated build (one macro port), slow and fast corners | as above | setup +3.607 and +4.059 ns, hold +0.298 and +0.177 ns, 50,541 cells, 793,032 um2, 50,684 of 50,684 nets routed, 0 DRC | `make pnr` |
 | Netlists equal to the RTL | every synthesized and routed netlist | 4 of 4 proved | `make pnr` (pnr-equiv) |
@@ -102,6 +102,12 @@ The synthesis figures are for the full-size builds (four macros of 131,072
 words) with the slow-corner library (1.08 V, 125 C), and the slack is the
 worse of the ideal-clock figure and synthesis's layout estimate. Layout uses
 the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners.
+
+After the sequencer was split into three modules, `make test` and `make
+formal` were run again and gave the figures above unchanged, `make model`
+gave the same state counts, and the synthesis, coverage and mutant rows were
+measured again. The fault campaign and layout rows are those of the release
+RTL.
 
 ## Release 1.0
 
@@ -137,7 +143,7 @@ flow on IHP SG13G2 at 64 MHz, at the slow and fast corners, from one
 configuration (`pnr/config.mk`) and the constraints of `syn/zmb.sdc`. It then
 proves the synthesized and routed netlists equal to the RTL and runs the
 gate-level tests on both. The shared build is laid out whole at full size.
-The dedicated build has 119,260 cells at full size, past the 40,000 at which
+The dedicated build has 119,494 cells at full size, past the 40,000 at which
 a block is laid out reduced, so it is laid out with one macro port
 (N_MACROS = 1) at the full macro geometry, 38,466 cells at synthesis. Every
 unit is present, and only the per-macro wrappers and links are fewer. The
@@ -151,10 +157,11 @@ none corrupts data, hangs, or leaves a feature out.
 
 | Item | State |
 |---|---|
-| Full-size dedicated timing | The full-size dedicated build is timed by synthesis only (+1.410 ns). Layout runs it with one macro port. |
+| Full-size dedicated timing | The full-size dedicated build is timed by synthesis only (+1.490 ns). Layout runs it with one macro port. |
 | Reset length | The specification requires a reset of at least two cycles. A one-cycle reset from unknown power-up state leaves held macro pins unknown. |
 | Mutant draw | The first 30 rows were drawn by the draw script from a fixed seed, not with shuf. Later rows, from M31, are drawn with shuf. |
-| Mutant M03 | Its line was removed by the abort fix. M31, drawn later, takes its place, so 30 of the 31 rows run. |
+| Mutant M03 | Its line was removed by the abort fix. M31, drawn later, takes its place. |
+| Mutant M23 | Its line, the margin of a sweep read, was merged into the margin line of every new read (M30) when the sequencer was split, so 29 of the 31 rows run. |
 | Coverage exclusions | The exclusion check of `make coverage` runs only the unit testbenches of the units that hold exclusions, so a pragma whose item only another testbench reaches goes unnoticed. |
 
 ## Directory layout
