@@ -406,3 +406,31 @@ made to it, and the tests that cover it.
      - Medium
      - The register node is first on the bus, and a command takes effect in the cycle after the last word of its write. PROGRAM is refused while the dropped-strobe bit is set
      - sr_net_chain_access_w32 (CHAIN_ACCESS then SCAN, UPDATE and CAPTURE with no gap at BUS_WIDTH 32 and FRAME_WORDS 1), sr_net_chain_access_w8, sr_rep_dropped (PROGRAM refused after a dropped strobe), the packet_framing protocol model (make model)
+
+The faults below were found in the block by its top-level tests and proofs
+during design, and fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R6
+     - RESULT read OK while a PROGRAM or LOAD still ran, so a tester that polled RESULT saw a command end before it did
+     - Medium
+     - RESULT takes a result only when its command ends, and keeps the last ended command's result while one runs
+     - sr_rep_cmd_during_cmd, sr_net_model_commands_w16
+   * - R7
+     - PROGRAM spent two to three cycles per pulse beyond its width and recovery, which missed the time bound with many short pulses
+     - Medium
+     - The next pulse request waits ready while a pulse runs, the fuse port takes it in the cycle busy reads low, and a re-pulse goes out in the cycle of its verify compare. One cycle per pulse remains, so 450 pulses of 6 cycles still miss the bound by 58 cycles (known issue)
+     - sr_rep_program_time, sr_rep_program_time_f1024
+   * - R8
+     - The faster re-pulse decision missed 64 MHz by 1.47 ns at the slow corner, from the segment length through a 32-bit mask to the fuse port
+     - Medium
+     - The segment mask is kept in flops and the first failing fuse is found by a prefix OR, so the worst path has +0.703 ns
+     - make synth (synth-scan_repair), and the assertions a_retry_hit and a_segment_mask in every repair test
