@@ -21,6 +21,8 @@ from run_tests import (DEFAULT_LISTS, KNOWN_ISSUES, expand_template, judge, load
 
 POINTS = "dv/coverage_points.list"
 RTL_GLOB = "rtl/*.sv"
+COVER_GLOB = "dv/cover/*.sv"
+BIND = re.compile(r"^\s*bind\s+(\w+)", re.MULTILINE)
 
 DATA_HEADER = "# SystemC::Coverage-3"
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
@@ -36,6 +38,69 @@ EXCLUSION = re.compile(r"/\*\s*verilator\s+coverage_(off|on)\s*\*/")
 
 
 # -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+def list_sources(root, file_list, problems, seen=None):
+    """Source files of a file list and of the lists it names with -f, in
+    order. Options such as +incdir+ are skipped."""
+    seen = set() if seen is None else seen
+    if file_list in seen:
+        return []
+    seen.add(file_list)
+    path = os.path.join(root, file_list)
+    if not os.path.isfile(path):
+        problems.append(f"file list {file_list} not found")
+        return []
+    sources = []
+    with open(path, encoding="utf-8") as handle:
+        words = [word for text in handle for word in text.split("//")[0].split()]
+    while words:
+        word = words.pop(0)
+        if word == "-f" and words:
+            sources += list_sources(root, words.pop(0), problems, seen)
+        elif not word.startswith(("+", "-")):
+            sources.append(os.path.normpath(word))
+    return sources
+
+
+def cover_binds(root, tests, problems):
+    """Cover files of dv/cover that no registered file list names, with the
+    modules that they bind into. The coverage build adds each such file to
+    every testbench that holds one of its modules, so that the cover points
+    of a unit count in its own testbench and at the top alike."""
+    named = set()
+    for file_list in {test.file_list for test in tests}:
+        named.update(list_sources(root, file_list, problems))
+    binds = {}
+    for path in sorted(glob.glob(os.path.join(root, COVER_GLOB))):
+        name = os.path.relpath(path, root)
+        if name in named:
+            continue
+        with open(path, encoding="utf-8") as handle:
+            modules = set(BIND.findall(handle.read()))
+        if not modules:
+            problems.append(f"{name}: cover file with no bind statement and in no file list")
+        binds[name] = modules
+    return binds
+
+
+def build_list(root, key, binds, directory, problems):
+    """File list of one coverage build: the testbench's own, or a copy in the
+    build folder that adds the cover files bound into its modules."""
+    file_list = key[0]
+    sources = list_sources(root, file_list, problems)
+    extra = [cover for cover, modules in sorted(binds.items())
+             if any(f"rtl/{module}.sv" in sources for module in modules)]
+    if not extra:
+        return file_list
+    generated = directory.rstrip("/") + ".f"
+    os.makedirs(os.path.dirname(generated), exist_ok=True)
+    with open(generated, "w", encoding="utf-8") as handle:
+        handle.write("".join(f"{line}\n" for line in [f"-f {file_list}"] + extra))
+    return generated
+
+
+# -----------------------------------------------------------------------------
 # Builds and runs
 # -----------------------------------------------------------------------------
 def fill(template, values):
@@ -48,9 +113,9 @@ def fill(template, values):
 
 
 def build(item, root, args):
-    (file_list, top), directory, log_path = item
+    (file_list, top), directory, log_path, build_files = item
     option = args.opt_for.get(top, args.opt)
-    words = fill(args.build, {"files": file_list, "top": top, "dir": directory, "jobs": "2",
+    words = fill(args.build, {"files": build_files, "top": top, "dir": directory, "jobs": "2",
                               "opt": option})
     header = f"# {top} from {file_list}\n# {shlex.join(words)}\n"
     code, seconds, timed_out = run_command(words, root, log_path, args.timeout, header)
@@ -99,6 +164,30 @@ def fold(merged, folded, problems):
                 problems.append(f"{fields.get('f')}: {fields['t']} coverage outside the RTL")
                 return
             target.write(INSTANCE_FIELDS.sub("", line))
+
+
+def select_files(folded, target, names, problems):
+    """Copy of the folded data with the points of the named files only, and
+    the line and branch points of each file as (hit, total) pairs."""
+    counts = {name: {"line": [0, 0], "branch": [0, 0]} for name in names}
+    with open(folded, encoding="utf-8") as source, open(target, "w", encoding="utf-8") as handle:
+        for number, line in enumerate(source, start=1):
+            if number == 1 and line.startswith(DATA_HEADER):
+                handle.write(line)
+                continue
+            match = DATA_LINE.match(line.rstrip("\n"))
+            if not match:
+                problems.append(f"{folded}:{number}: unparsed line: {line[:80]!r}")
+                return counts
+            fields = dict(FIELD.findall(match.group(1)))
+            if fields.get("f") not in counts:
+                continue
+            handle.write(line)
+            if fields.get("t") in ("line", "branch"):
+                pair = counts[fields["f"]][fields["t"]]
+                pair[0] += 1 if int(match.group(2)) else 0
+                pair[1] += 1
+    return counts
 
 
 # -----------------------------------------------------------------------------
@@ -194,23 +283,34 @@ def unexcluded_copy(root, target, out_dir):
                 handle.write(blanked)
 
 
-def check_selection(tests, spans, units_only, problems):
+def check_selection(root, tests, spans, units_only, problems):
     """Tests of the exclusion check: every test, or the tests of the unit
     testbench (tb_<unit> in dv/unit/<unit>/tests.list) of each unit whose RTL
-    holds an exclusion."""
+    holds an exclusion. A unit without such a testbench, as in the scan and
+    repair block whose testbenches take several units or widths, takes the
+    tests of dv/unit/ whose file list holds its RTL file, and failing those
+    every test whose file list holds it."""
     if not spans:
         return []
     if not units_only:
         return list(tests)
     selected = []
+    sources = {}
     for name in sorted({span[0] for span in spans}):
         unit = os.path.basename(name)[len("zmb_"):-len(".sv")]
         own = [test for test in tests if test.top == f"tb_{unit}"
                and test.origin.startswith(f"dv/unit/{unit}/tests.list:")]
         if not own:
-            problems.append(f"exclusion check: {name} holds an exclusion but unit {unit} has no tests "
-                            f"of its own testbench tb_{unit} in dv/unit/{unit}/tests.list")
-        selected += own
+            holding = []
+            for test in tests:
+                if test.file_list not in sources:
+                    sources[test.file_list] = list_sources(root, test.file_list, problems)
+                if name in sources[test.file_list]:
+                    holding.append(test)
+            own = [test for test in holding if test.origin.startswith("dv/unit/")] or holding
+        if not own:
+            problems.append(f"exclusion check: {name} holds an exclusion but no test builds it")
+        selected += [test for test in own if test not in selected]
     return selected
 
 
@@ -262,11 +362,14 @@ def main():
                              "unit that holds an exclusion")
     parser.add_argument("--opt", default="", help="value of {opt} in the build command")
     parser.add_argument("--opt-for", nargs="*", default=[], metavar="TOP=VALUE")
+    parser.add_argument("--block", nargs="*", default=[], metavar="NAME=FILE_LIST",
+                        help="also report and judge the RTL files of this file list on their own")
     parser.add_argument("--build", default=os.environ.get("COVERAGE_BUILD", ""))
     parser.add_argument("--run", default=os.environ.get("COVERAGE_RUN", ""))
     parser.add_argument("--tool", default="verilator_coverage")
     args = parser.parse_args()
     args.opt_for = dict(item.split("=", 1) for item in args.opt_for if "=" in item)
+    args.block = [tuple(item.split("=", 1)) for item in args.block]
 
     root = os.getcwd()
     out_dir = os.path.join(root, args.out_dir)
@@ -285,14 +388,16 @@ def main():
         print(f"TARGET coverage lines=0.0 branches=0.0 limit={args.limit:g} FAIL")
         return 1
 
-    # One build per file list and top. The exclusion check builds the same
-    # testbenches once more from a copy whose pragmas are blanked, and runs
-    # the tests that its filter selects.
+    # One build per file list and top, with the bound cover files of its
+    # modules added. The exclusion check builds the same testbenches once
+    # more from a copy whose pragmas are blanked, and runs the tests that its
+    # filter selects.
     failed = [(test.name, f"{test.origin}: {test.problem}") for test in tests if test.problem]
     tests = [test for test in tests if not test.problem]
-    exclusion_problems = []
-    excluded, spans = exclusions(root, exclusion_problems)
-    check_tests = check_selection(tests, spans, args.check_scope == "units", exclusion_problems)
+    setup_problems = []
+    excluded, spans = exclusions(root, setup_problems)
+    check_tests = check_selection(root, tests, spans, args.check_scope == "units", setup_problems)
+    binds = cover_binds(root, tests, setup_problems)
     check_dir = os.path.join(out_dir, "unexcluded")
     check_root = os.path.join(check_dir, "repo")
     for folder in ("builds", "logs", "data"):
@@ -311,7 +416,10 @@ def main():
         names = {key: key[1] if [k[1] for k in keys].count(key[1]) == 1 else f"{key[1]}_{index}"
                  for index, key in enumerate(keys)}
         items += [(variant, (key, os.path.join(variant_dir, "builds", names[key]),
-                             os.path.join(variant_dir, "logs", f"build_{names[key]}.log")))
+                             os.path.join(variant_dir, "logs", f"build_{names[key]}.log"),
+                             build_list(variant_root, key, binds,
+                                        os.path.join(variant_dir, "builds", names[key]),
+                                        setup_problems)))
                   for key in keys]
     build_count = {variant: sum(1 for item in items if item[0] == variant) for variant in variants}
     print(f"coverage: {build_count['measured']} builds, {len(tests)} tests on {args.jobs} jobs")
@@ -336,7 +444,7 @@ def main():
                 label = "" if variant == "measured" else " (unexcluded)"
                 result = future.result()
                 if len(result) == 3:
-                    (key, directory, _), seconds, reason = result
+                    (key, directory, _, _), seconds, reason = result
                     build_seconds[variant] += seconds
                     print(f"{'BUILD':<10} {key[1] + label:<44} {seconds:7.1f} s  {reason or 'built'}",
                           flush=True)
@@ -382,7 +490,8 @@ def main():
     unfolded = os.path.join(out_dir, "unfolded.dat")
     folded = os.path.join(out_dir, "folded.dat")
     annotated = os.path.join(out_dir, "annotated")
-    for path in [merged, unfolded, folded] + glob.glob(os.path.join(annotated, "*")):
+    for path in ([merged, unfolded, folded] + glob.glob(os.path.join(annotated, "*"))
+                 + glob.glob(os.path.join(out_dir, "block_*.dat"))):
         if os.path.exists(path):
             os.remove(path)
 
@@ -395,12 +504,24 @@ def main():
         return read_log(log_path)
 
     summary = ""
+    block_summaries = {}
+    block_counts = {}
     if not inputs:
         problems.append("no test wrote coverage data")
     elif step("merge", [args.tool, "--write", merged] + inputs) is not None:
         fold(merged, unfolded, problems)
         if not problems and step("fold", [args.tool, "--write", folded, unfolded]) is not None:
             summary = step("report", [args.tool, "--report", "summary", folded]) or ""
+            for name, file_list in args.block:
+                names = [path for path in list_sources(root, file_list, problems)
+                         if path.startswith("rtl/")]
+                if not names:
+                    problems.append(f"block {name}: no RTL file in {file_list}")
+                    continue
+                selected = os.path.join(out_dir, f"block_{name}.dat")
+                block_counts[name] = select_files(folded, selected, names, problems)
+                block_summaries[name] = step(f"report_{name}", [args.tool, "--report", "summary",
+                                                               selected]) or ""
             step("annotate", [args.tool, "--annotate", annotated, "--annotate-all", "--annotate-points",
                               "--annotate-min", "1", folded])
     # The percentages are taken from the counts, because the tool rounds them
@@ -408,6 +529,14 @@ def main():
                for kind, _, hit, total in SUMMARY_ROW.findall(summary)}
     if summary and set(figures) != {"line", "branch"}:
         problems.append("report summary without its line and branch rows, see logs/report.log")
+    block_figures = {}
+    for name, text in block_summaries.items():
+        block_figures[name] = {kind: (100.0 * int(hit) / int(total) if int(total) else 0.0, int(hit),
+                                      int(total))
+                               for kind, _, hit, total in SUMMARY_ROW.findall(text)}
+        if text and set(block_figures[name]) != {"line", "branch"}:
+            problems.append(f"block {name}: report summary without its line and branch rows, "
+                            f"see logs/report_{name}.log")
 
     # Uncovered RTL lines and cover statement counts from the annotation
     uncovered = []
@@ -436,7 +565,7 @@ def main():
     points_hit = sum(1 for counted in seen.values() if all(counted))
     statements_hit = sum(1 for counted in seen.values() for one in counted if one)
 
-    problems += exclusion_problems
+    problems += setup_problems
 
     # Exclusion check. Every line and branch point that a pragma pair hides
     # must exist in the unexcluded build and have no hit over its tests.
@@ -469,8 +598,15 @@ def main():
     # Verdict
     line_percent = figures.get("line", (0.0, 0, 0))[0]
     branch_percent = figures.get("branch", (0.0, 0, 0))[0]
+    block_targets = []
+    for name, _ in args.block:
+        block_line = block_figures.get(name, {}).get("line", (0.0, 0, 0))[0]
+        block_branch = block_figures.get(name, {}).get("branch", (0.0, 0, 0))[0]
+        block_targets.append((name, block_line, block_branch,
+                              block_line >= args.limit and block_branch >= args.limit))
     passed = (line_percent >= args.limit and branch_percent >= args.limit and not failed
-              and not problems and not missed and bool(points) and not stale and not check_failed)
+              and not problems and not missed and bool(points) and not stale and not check_failed
+              and all(target[3] for target in block_targets))
 
     report = [f"tests: {len(inputs)} passed, {len(failed)} failed, {len(known_failed)} known failures, "
               f"{build_count['measured']} builds"]
@@ -481,6 +617,16 @@ def main():
         if kind in figures:
             percent, hit, total = figures[kind]
             report.append(f"{title:<10} {percent:5.1f}% ({hit} of {total} points)")
+    for name, _ in args.block:
+        for kind, title in (("line", "lines:"), ("branch", "branches:")):
+            if kind in block_figures.get(name, {}):
+                percent, hit, total = block_figures[name][kind]
+                report.append(f"{name} {title:<10} {percent:5.1f}% ({hit} of {total} points)")
+        for path, pairs in sorted(block_counts.get(name, {}).items()):
+            if pairs["line"][1] or pairs["branch"][1]:
+                report.append(f"{name} unit: {path:<36} lines {pairs['line'][0]:>4} of "
+                              f"{pairs['line'][1]:<4} branches {pairs['branch'][0]:>4} of "
+                              f"{pairs['branch'][1]}")
     report += [f"excluded: {text}" for text in excluded]
     report.append(f"exclusion check: {len(check_inputs)} tests passed, {len(check_failed)} failed, "
                   f"{len(check_known)} known failures, {check_seconds:.0f} s of build and test time")
@@ -494,6 +640,9 @@ def main():
     report += missed
     report += [f"error: {problem}" for problem in problems]
     report.append(f"wall time: {wall_seconds:.0f} s of builds and tests")
+    for name, block_line, block_branch, block_passed in block_targets:
+        report.append(f"TARGET coverage_{name} lines={block_line:.1f} branches={block_branch:.1f} "
+                      f"limit={args.limit:g} {'PASS' if block_passed else 'FAIL'}")
     report.append(f"TARGET coverage lines={line_percent:.1f} branches={branch_percent:.1f} "
                   f"limit={args.limit:g} {'PASS' if passed else 'FAIL'}")
     text = "\n".join(report) + "\n"
