@@ -15,6 +15,10 @@
 COVERAGE_LIMIT   ?= 90
 COVERAGE_TIMEOUT ?= 900
 
+# Blocks whose RTL is also reported and held to the limit on its own, as
+# name=file list
+COVERAGE_BLOCKS  ?= scan_repair=rtl/scan_repair.f
+
 # C++ optimization of each build. At -O0 the testbenches build several times
 # faster but run four to five times slower, so the testbenches whose tests run
 # for minutes are built at -O1.
@@ -53,4 +57,4 @@ coverage:
 	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
 	  --limit $(COVERAGE_LIMIT) --out-dir $(BUILD_DIR)/coverage \
 	  --opt=$(COVERAGE_OPT) --opt-for $(COVERAGE_OPT_FOR) $(if $(TESTS),--filter '$(TESTS)') \
-	  --check-scope $(COVERAGE_CHECK)
+	  --check-scope $(COVERAGE_CHECK) --block $(COVERAGE_BLOCKS)
