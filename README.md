@@ -240,6 +240,7 @@ equivalence of the block's netlists have not been run.
 | Lint and elaboration check of the third build | `make lint`, `make elab` | clean |
 | Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue) |
 | Mutants of the block's own table | `make mutants` | 26 of 30 rows killed, four survivors listed as known issues |
+| Line and branch coverage of the block | `make coverage` | 98.2% of line points, 97.6% of branch points of the block's RTL, 29 of 29 cover points (the block's 10 included), no exclusion |
 | Formal proofs | `make formal` | four full proofs: packet framing of two nodes, one shift per frame, one owner of the repair chain, pulses only with the enable inside PROGRAM. Pulse addresses and the autoload bound are not yet in the proof set |
 
 ## Directory layout
