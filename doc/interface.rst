@@ -1570,14 +1570,28 @@ rotates the chain three times, feeding its tail back to its head:
    command with FUSE_NOT_BLOWN, and a fuse that reads 1 where the session has
    a 0 ends it with FUSE_UNEXPECTED. Either way FAIL_ADDR holds the fuse
    address. Fuses are verified in address order, so the first failing fuse
-   ends the command.
+   ends the command. The program pass counts as the first pulse of every
+   fuse, so the verify pass gives a fuse at most MAX_PULSES - 1 pulses.
+
+The size pass fixes the payload length L, and with it the session's end at
+FUSE_END + 48 + L. The program and verify passes encode the image that the
+chain gives in their own rotation, and its tokens must fill exactly L
+payload fuses. A token that would start at or past FUSE_END + 32 + L, or a
+CRC that would start before it, ends the command with IMAGE_CHANGED, and
+FAIL_ADDR holds the fuse at which that token or CRC would start. That
+segment and every later one get no pulse and no compare. The header and
+tokens ahead of it have had their pulses (program pass) or their compare
+and any further pulses (verify pass), and a failing compare among them ends
+the command first. So no fuse at or past the session's end is ever pulsed.
+An image that changes without changing L is programmed and verified as each
+rotation gives it.
 
 At the end the program enable falls and FUSE_END moves past the session
 whether or not it passed, because its fuses can no longer be used. This
 holds from the first pulse on, also for BUSY_TIMEOUT. The
 session is not applied to the chain, because the update stages already hold
-it. The chain holds the same image after the three rotations, also when the
-verify pass fails, because the third rotation is always completed.
+it. A rotation that a failure cuts short is completed, so a sound chain holds
+the captured image when the command ends.
 
 20.3 Other commands
 -------------------
@@ -1680,6 +1694,8 @@ Code Name                  Meaning
 11   FUSE_UNEXPECTED       A fuse read 1 where the session has 0
 12   APPLY_FAILED          The apply pass failed twice
 13   BUSY_TIMEOUT          The fuse busy watchdog expired
+14   IMAGE_CHANGED         The chain gave a payload of another length than
+                           the size pass
 ==== ===================== ===================================================
 
 20.5 Time bounds

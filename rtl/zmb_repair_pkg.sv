@@ -100,7 +100,8 @@ package zmb_repair_pkg;
     RES_FUSE_NOT_BLOWN    = 8'd10,
     RES_FUSE_UNEXPECTED   = 8'd11,
     RES_APPLY_FAILED      = 8'd12,
-    RES_BUSY_TIMEOUT      = 8'd13
+    RES_BUSY_TIMEOUT      = 8'd13,
+    RES_IMAGE_CHANGED     = 8'd14
   } result_e;
 
   localparam logic [31:0] PROGRAM_KEY = 32'hF05E_C0DE;

@@ -229,6 +229,7 @@ static inline int zmb_sn_header_ok(uint32_t header)
 #define ZMB_RC_RES_FUSE_UNEXPECTED    11u
 #define ZMB_RC_RES_APPLY_FAILED       12u
 #define ZMB_RC_RES_BUSY_TIMEOUT       13u
+#define ZMB_RC_RES_IMAGE_CHANGED      14u
 
 // -----------------------------------------------------------------------------
 // Fuse array
