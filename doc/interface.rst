@@ -270,8 +270,9 @@ refused element leaves the content unchanged apart from the range rule above.
 
 A read op reads one word with the normal reference and passes the word to
 diagnosis, which compares it with the expected word. The reads of verify
-sweeps, and in continue mode the reads of an element (section 5.4), are
-issued back to back, one every T_ACC cycles.
+sweeps, apart from the re-read of a soft-programmed word (section 4.3), and
+in continue mode the reads of an element (section 5.4), are issued back to
+back, one every T_ACC cycles.
 
 4.2 Program
 -----------
@@ -303,11 +304,12 @@ because its data would be discarded anyway.
 After a clean erase-verify sweep, the same words are swept with the
 over-erase reference. A word that is not all ones is logged as
 OVER_ERASE_REPAIRED and soft-programmed on its over-erased bits for
-SOFT_WIDTH cycles, then read again with the over-erase reference. The write
-data of each soft-program pulse is the latest over-erase read of the word.
-This repeats until the word reads all ones or the soft-program count reaches
-its maximum, which gives an OVER_ERASE fail. The sweep then continues with
-the next word.
+SOFT_WIDTH cycles, then read again with the over-erase reference. The
+re-read of a soft-programmed word is judged before the next read starts. The
+write data of each soft-program pulse is the latest over-erase read of the
+word. This repeats until the word reads all ones or the soft-program count
+reaches its maximum, which gives an OVER_ERASE fail. The sweep then
+continues with the next word.
 
 4.4 Access rules
 ----------------
@@ -367,6 +369,8 @@ Code Fail type            Cause
 
 Pulses is 0 in READ, OVER_ERASE_REPAIRED and TIMEOUT records. A TIMEOUT
 record carries the address and expected word of its op and read data 0.
+A PROGRAM record carries the last program-verify read and D as its expected
+word.
 
 5.2 Fail log, overflow and ERR
 ------------------------------
@@ -558,7 +562,8 @@ and the transfer has no effect, in the cases below.
 
 * A configuration write while the WIR is locked (sets refused).
 * NEW_COMMAND while the WIR is locked (sets refused).
-* A spare map write for the macro the locked WIR is working on.
+* A spare map write for the macro the locked WIR is working on (the refused
+  flag is not set).
 * A write with PSTRB other than 4'hF.
 * A write to a read-only or unmapped address, or with PADDR[11:9] not zero.
 * Any transfer whose setup phase or access phase meets reset (``i_rst_n``
@@ -575,8 +580,8 @@ whose setup phase is in the first cycle with ``i_rst_n`` high or later.
 The lock that decides a refusal is the one of the access phase. A
 configuration write, NEW_COMMAND or spare map write whose setup phase sees
 the WIR locked and whose access phase sees it unlocked is accepted, and in the
-reverse case it is refused. PSLVERR, the refused flag and the effect always
-agree.
+reverse case it is refused. PSLVERR and the effect always agree, and for
+configuration writes and NEW_COMMAND the refused flag agrees with them too.
 
 Reads of unmapped addresses return 0 without error. PRDATA is not valid in
 an access phase with PSLVERR high.
@@ -639,9 +644,10 @@ The two-cycle ERROR response is given for the transfers below.
 * A word address with bits set above the macro's address width.
 * A read of a spare sector of a macro whose WIR is locked, running or
   halted, because functional reads would add read stress to test data.
-* A read that cannot start within WATCHDOG_LIMIT cycles of its address
-  phase (the address phase included), waiting for the test to yield or for
-  busy low.
+* A read whose macro does not have busy low, with the test yielded, in any
+  of the WATCHDOG_LIMIT cycles from its address phase on (the address phase
+  included). Its ERROR response takes data-phase cycles WATCHDOG_LIMIT and
+  WATCHDOG_LIMIT + 1.
 * A transfer whose address phase or data phase meets reset. HREADYOUT and
   HRESP follow ``i_rst_n`` in the same cycle, so a data phase that meets
   reset, its last cycle included, becomes the first cycle of the ERROR
@@ -708,15 +714,17 @@ resumes.
 ``i_rst_n`` resets all control state. While it is low, read, program, erase
 and mass erase go low at the first edge, and the test channel yields to the
 functional port there. Suspend, address, write data and margin are held
-until busy is low and are then cleared, so a pulse ends within the macro
-protocol. The macro model records an aborted erase or program and the
-engine never resumes it. After reset no operation and no functional read is
-issued until busy is low.
+until busy is low, so a pulse ends within the macro protocol. They are
+cleared on the edge after busy is seen low while the reset lasts. After a
+reset that ends earlier, each keeps its held value or is cleared, with read,
+program and erase low, until the next operation on that macro. The macro
+model records an aborted erase or program and the engine never resumes it.
+After reset no operation and no functional read is issued until busy is low.
 
 A reset must hold ``i_rst_n`` low for at least two rising edges. The held
-pins are cleared on the edge after busy is seen low, so a reset of one edge
-from power-up, when no value is known yet, can leave suspend, address, write
-data and margin unknown after it ends.
+pins are cleared only on an edge of the reset after busy is seen low, so a
+reset of one edge from power-up, when no value is known yet, can leave
+suspend, address, write data and margin unknown after it ends.
 
 No port accepts a transfer while the logic behind it is in reset. An AHB
 transfer whose address or data phase meets the reset ends with the ERROR
@@ -813,7 +821,8 @@ o_sys_rsp_valid      out One cycle a response, one response a command
 o_sys_rsp_error      out The command was refused
 o_sys_rdata[31:0]    out Read data of the response
 o_done               out Program ended
-o_fail               out Program ended with a fail (sticky until START)
+o_fail               out A program ended with a fail, or a wrapper was link
+                         reset, since START
 o_halted             out Controller halted on a halted wrapper
 ==================== === ===================================================
 
@@ -872,8 +881,8 @@ of the same names one cycle later, and fall at the edge that accepts an
 ELEMENT update. A link reset acts on one wrapper as ``i_rst_n`` acts on the
 block. Its serial path, WIR, lock, status, configuration and fail log return to
 their reset values, its command ends, and its macro pins follow section 9.
-The controller, the functional port and the other wrappers are not
-affected.
+The spare maps are held by the controller and are kept. The controller, the
+functional port and the other wrappers are not affected.
 
 11.3 Instructions
 -----------------
@@ -957,7 +966,10 @@ Cmd Name            Action                                                 Refus
 3   READ_SPARE      Returns a spare map word, addr[0] selects as for       Never
                     WRITE_SPARE
 4   START           Starts the ROM (addr[0] = 0) or RAM (1) program at     The controller is running, or a present
-                    word 0, clears done, fail and incomplete               wrapper is locked, halted included
+                    word 0, clears done, fail and incomplete. START        wrapper is locked, halted included
+                    begins with no wrapper selected, the loop counter at
+                    0, and BRANCH_FAIL not taken before the first ELEMENT
+                    of the program ends
 5   RESUME          Leaves the halted state and resumes the wait           The controller is not halted
 6   WRAPPER_READ    Reads wrapper register addr[5:0]; a locked wrapper is  The controller is running, or the
                     read through the control WDR                           wrapper is not present
@@ -981,17 +993,17 @@ Bits    Field
 2       Fail (sticky)
 3       Halted
 7:4     Halted lines of the wrappers
-11:8    Incomplete wrappers (link reset during the program)
+11:8    Incomplete wrappers (link reset since START)
 15:12   Error lines of the wrappers
 ======= ==========================================================
 
 A LINK_RESET removes the wrapper from the selected set, ends the
 controller's wait on it, and sets its incomplete bit and the fail flag. Only
-START selects it again. A link reset that meets a link access is held back
-until that access has ended, so a wrapper never takes a half-shifted WIR.
-The longest access, a WIR update, occupies the link for 38 cycles. The
-instruction RAM has no reset, so a RAM program must be loaded before it is
-started.
+START makes it selectable again. A link reset that meets a link access is
+held back until that access has ended, so a wrapper never takes a
+half-shifted WIR. The longest access, a WIR update, occupies the link for 38
+cycles. The instruction RAM has no reset, so a RAM program must be loaded
+before it is started.
 
 The halted state is left by continue or abort of the halted wrapper and
 RESUME. It can also be left by a new START once no present wrapper is
@@ -1001,7 +1013,9 @@ first, and a wrapper that still runs its element must end it or be aborted
 in the same way. A wrapper reports its lock in the busy bit of its STATUS
 register. WRITE_SPARE to a wrapper that was
 selected for the element is refused until the wait on that element has
-ended, even when the wrapper has already finished it.
+ended, even when the wrapper has already finished it. The wait on an element
+begins once its element word has been read, before the element is shifted to
+the wrappers.
 
 11.5 Rules shared with the functional port
 ------------------------------------------
@@ -1539,7 +1553,9 @@ and the session counters stop at 255.
 HEADER_ERROR and LIST_FULL report how the list ended. LOADED is set when the
 autoload or LOAD reached the end of the list without a header error and
 ended without a timeout, and PROGRAM needs it. After a timeout FUSE_END
-keeps its value. A LOAD start clears DROPPED.
+keeps its value. NO_SESSION and FALLBACK are then clear, and the session
+counts, HEADER_ERROR and LIST_FULL give what the check pass met before the
+timeout. A LOAD start clears DROPPED.
 
 A session cut by a reset before its CRC is complete fails its CRC and is
 skipped. A session cut inside its header fails its header check, so every
@@ -1629,8 +1645,9 @@ they are. LOAD and PROGRAM are refused while the tester holds chain access.
 The controller's registers are at 0x0100 + offset in the register node.
 Writes to read-only registers are refused by the node. Bits above a field
 are ignored on write and read as 0. Writes to PULSE_WIDTH, PROG_TIMING and
-MAX_PULSES act at once, also during a PROGRAM, so tester software writes
-them before the command.
+MAX_PULSES act at once, also during a PROGRAM, and a pulse in progress keeps
+the width it started with. Tester software therefore writes them before the
+command.
 
 ====== =========== ====== ======================================================
 Offset Name        Access Meaning
@@ -1647,7 +1664,8 @@ Offset Name        Access Meaning
 0x05   FAIL_ADDR   RO     Bits 15:0 failing fuse of the last PROGRAM
 0x06   FUSE_DATA   RO     Word of the last READ_FUSE
 0x07   KEY         WO     Program key, reads 0
-0x08   PULSE_WIDTH RW     Bits 15:0 pulse width in cycles, reset 320
+0x08   PULSE_WIDTH RW     Bits 15:0 pulse width in cycles, reset 320. A 0 is
+                          kept and acts as 1
 0x09   PROG_TIMING RW     Bits 15:0 PROG_SETUP, 31:16 PROG_HOLD, reset 16 each
 0x0A   MAX_PULSES  RW     Bits 3:0, 1 to 15, reset 8. A 0 is kept and counts
                           as 1

@@ -118,7 +118,8 @@ Id  Element                  Erase    Targets
 
 Every erase after the first is a mass erase, which takes one pulse for the
 whole macro instead of one per sector. The first erase is done sector by
-sector so that each sector's erase is tested once.
+sector so that each sector's erase is tested once. The sector erase of
+element 1 walks the sectors up.
 
 Elements 23, 26 and 27 program over the pattern before them without an
 erase. The content rule of the decoder allows this because the programmed
