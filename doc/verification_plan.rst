@@ -593,7 +593,8 @@ session; the eFuse model counts no protocol error.
 The top-level tests run on five tops: BUS_WIDTH 8, 16 and 32 with two or
 three cores, a smallest top of one chain and 64 fuses, and a wide top of
 five cores of 32 chains. Repair tests also run on a top of 1,024 fuses and 12
-SRAMs. They cover each packet type at every bus width with counts of 0 and
+SRAMs, and the autoload bound tests on the reference sizes with T_FUSE_ACC 1
+and 2. They cover each packet type at every bus width with counts of 0 and
 more, back-to-back packets of every type, random valid gaps, frames of 1 to
 255 words, slots at the last lane, every single and double header bit error
 and every reserved type, each reset alone at every word position of seven
@@ -609,8 +610,16 @@ full SRAM repair flow from injected faults to the autoload after a reset.
 The targets of the block are measured in ``make test`` and printed as
 ``TARGET`` lines: bus throughput and latency and shifts per frame
 (sr_net_targets_*), autoload time (sr_rep_autoload_time*,
-repair_ctrl_*_list) and PROGRAM time at one pulse, many pulses, a dense image
-and the reset pulse width (sr_rep_program_time*, repair_ctrl_*program).
+sr_rep_autoload_bound_*, repair_ctrl_*_list) and PROGRAM time at one pulse,
+many pulses, a dense image and the reset pulse width (sr_rep_program_time*,
+repair_ctrl_*program). The autoload bound tests fill the array with the
+shortest sessions, with literal sessions, or with one session of as many
+tokens as fit. That session mixes literals with runs of a few zeros,
+which the encoder never writes but the decode rules accept. The tests run
+each layout with a passing newest session, with a newest session
+that fails its CRC, and with no passing session, most ending with fewer than
+32 fuses left, and add 16 random mixes. Each layout's bound is computed from
+the read strobes counted at the pins and the apply passes in STATUS.
 ``make campaign`` runs the repair campaign of 1,000 single faults in six
 classes and prints its misses by class, and sr_rep_campaign_small runs a
 fixed-seed subset of it in ``make test``.

@@ -224,7 +224,7 @@ five cores, four SRAMs of 27 bits, 256 or 1,024 fuses) unless stated:
 |---|---|---|---|
 | Bus throughput and latency | one word a cycle, one cycle per node | 1.000 words a cycle, N_CORES + 2 cycles, at every width | `make test` (sr_net_targets_*) |
 | Shifts per frame | exactly one per enabled node | exactly one in every frame of every test top | `make test` (sr_net_targets_*) |
-| Autoload time | 1.05 x (CHAIN_BITS x apply passes + fuse words read x (T_FUSE_ACC + 1)) + 64 | 143 of 209 cycles, 509 of 641 at 1,024 fuses, 1,213 of 1,328 at full size | `make test` (sr_rep_autoload_time*, repair_ctrl_full_dense_list) |
+| Autoload time | 1.05 x (CHAIN_BITS x apply passes + fuse words read x (T_FUSE_ACC + 1)) + 64 | 143 of 209 cycles, 509 of 641 at 1,024 fuses, 1,213 of 1,328 at full size. At full size with T_FUSE_ACC 2, met by 29 cycles or more. With T_FUSE_ACC 1, met by 9 cycles or more with a passing session and missed without one: 233 of 198 cycles (known issue) | `make test` (sr_rep_autoload_time*, sr_rep_autoload_bound_*, repair_ctrl_full_dense_list) |
 | PROGRAM time | 1.05 x (pulses x (PULSE_WIDTH + recovery) + PROG_SETUP + 3 x CHAIN_BITS + fuse words read x (T_FUSE_ACC + 1)) + 64 | met at one pulse, with a dense image, at the reset pulse width and at full size. Missed with 450 pulses of 6 cycles: 7,451 of 7,393 cycles (known issue) | `make test` (sr_rep_program_time*, repair_ctrl_full_program) |
 | Repair campaign, 1,000 single faults | no wrong repair reported as good | 0 missed: 490 repaired, 510 ended in an error status | `make campaign` (campaign-repair) |
 | Protocol model of the framing | no error within five minutes | 150,212 states in 34 s, no error | `make model` |
