@@ -1426,7 +1426,8 @@ any break of them as a protocol error.
 * The macro holds ``i_fuse_busy`` high during a pulse and for its recovery
   after it. No read or pulse starts while busy is high. If busy stays high for
   WATCHDOG_LIMIT cycles of a wait, the watchdog ends the command with
-  BUSY_TIMEOUT and lowers the program enable at once.
+  BUSY_TIMEOUT and lowers the program enable at once. The command gives no
+  read or pulse after its timeout.
 * Every fuse address is below FUSE_BITS, and no address ever wraps.
   ``o_fuse_addr`` and ``o_fuse_margin`` have a meaning only while a read
   strobe, its access time or a pulse runs. They are not reset.

@@ -479,4 +479,8 @@ module zmb_repair_ctrl
   a_one_request_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stream_inflight && req_pending_r));
 
+  a_stream_off_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !load_busy && !program_busy |-> !stream_r && !stream_inflight);
+
 endmodule

@@ -387,7 +387,10 @@ module zmb_repair_load
     endcase
 
     // Watchdog
+    // The timeout wins over a restart in the same cycle, so the stream stays
+    // off until the next command starts it.
     if (i_timed_out && (state_r != S_IDLE)) begin
+      o_restart     = 1'b0;
       o_stream_stop = 1'b1;
       outcome_nxt   = RES_BUSY_TIMEOUT;
       end_ok_nxt    = 1'b0;

@@ -464,10 +464,13 @@ module zmb_repair_program
     end
 
     // Watchdog
+    // A timeout cancels a stream restart in the same cycle. Otherwise the
+    // verify reads would start after the command has ended with the timeout.
     if (timed_out) begin
       case (state_r)
         S_PRG_PULSE, S_PRG_VERIFY, S_PRG_RETRY, S_PRG_RETRY_WAIT, S_PRG_DRAIN: begin
           outcome_nxt = RES_BUSY_TIMEOUT;
+          o_restart   = 1'b0;
           state_nxt   = S_PRG_DRAIN;
         end
         S_PRG_OFF: begin
