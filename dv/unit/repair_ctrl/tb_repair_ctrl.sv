@@ -3,9 +3,10 @@
 // =============================================================================
 
 module tb_repair_ctrl #(
-    parameter int N_SRAMS    = 4,
-    parameter int FUSE_BITS  = 256,
-    parameter int T_FUSE_ACC = 2
+    parameter int N_SRAMS        = 4,
+    parameter int FUSE_BITS      = 256,
+    parameter int T_FUSE_ACC     = 2,
+    parameter int WATCHDOG_LIMIT = 64
 );
   import zmb_repair_pkg::*;
   import zmb_efuse_pkg::*;
@@ -15,7 +16,6 @@ module tb_repair_ctrl #(
   localparam int SRAM_BITS      = 27;
   localparam int CHAIN_BITS     = N_SRAMS * SRAM_BITS;
   localparam int T_FUSE_REC     = 4;
-  localparam int WATCHDOG_LIMIT = 64;
   localparam int LAST_WORD      = (FUSE_BITS - 1) / 32;
   localparam int TEST_CYCLES    = 6000000;
   // verilog_format: on
@@ -843,6 +843,7 @@ module tb_repair_ctrl #(
     logic       [31:0] value;
     program_run        run;
     bits_q             image;
+    int                late_requests;
     efuse.clear_all();
     place(session(random_image(60)), 0);
     efuse.set_stuck_busy(1'b1);
@@ -868,19 +869,191 @@ module tb_repair_ctrl #(
     image = random_image(100);
     if (all_zero(image)) image[3] = 1'b1;
     tester_apply(image);
+    late_requests = 0;
     fork
       run_program(run);
       begin
         @(posedge fuse_pulse);
         efuse.set_stuck_busy(1'b1);
+        do @(negedge clk); while (!(done && timeout));
+        while (dut.busy) begin
+          if (req_valid && req_ready) late_requests++;
+          @(negedge clk);
+        end
       end
     join
+    check_value(late_requests, 0, "stuck busy in PROGRAM: fuse requests taken after the timeout");
     check_value(run.result[7:0], RES_BUSY_TIMEOUT, "stuck busy in PROGRAM: RESULT");
     check(run.end_after == run.start + session(image).size(),
           "stuck busy in PROGRAM: FUSE_END moved");
     check(!prog_on && !fuse_prog_en, "stuck busy in PROGRAM: program enable low");
     check(pins() == image, "stuck busy in PROGRAM: pins unchanged");
     efuse.set_stuck_busy(1'b0);
+  endtask
+
+  // An image whose session CRC is zero, so that the last pulse of the
+  // program pass is the only 1 of its last token. It ends with a literal, a
+  // run of one zero and two literals of a single 1, and the 21 free bits of
+  // the first three literals are solved for the CRC.
+  function automatic bit [15:0] session_crc(input bits_q image);
+    bits_q fuses;
+    fuses = session(image);
+    repeat (CRC_FUSES) void'(fuses.pop_back());
+    return crc16(fuses);
+  endfunction
+
+  function automatic bits_q crc_zero_image();
+    bits_q        image;
+    int           lead;
+    int           free_bits [$];
+    bit    [15:0] target;
+    bit    [15:0] effect    [$];
+    bit    [15:0] pivot     [16];
+    bit    [31:0] pivot_set [16];
+    bit    [15:0] value;
+    bit    [31:0] chosen;
+    bit           placed;
+
+    lead = CHAIN_BITS - 41;
+    if (lead < 1 || lead > 256) $fatal(1, "no CRC-zero image for CHAIN_BITS %0d", CHAIN_BITS);
+    image = zero_image();
+    for (int l = 0; l < 3; l++) begin
+      image[lead+8*l] = 1'b1;
+      for (int b = 1; b < 8; b++) free_bits.push_back(lead + 8 * l + b);
+    end
+    image[lead+25] = 1'b1;
+    image[lead+33] = 1'b1;
+
+    // The CRC is affine in the free bits, which change no token
+    target = session_crc(image);
+    foreach (free_bits[i]) begin
+      image[free_bits[i]] ^= 1'b1;
+      effect.push_back(session_crc(image) ^ target);
+      image[free_bits[i]] ^= 1'b1;
+    end
+
+    // Gaussian elimination over GF(2)
+    foreach (pivot[b]) begin
+      pivot[b]     = '0;
+      pivot_set[b] = '0;
+    end
+    foreach (effect[i]) begin
+      value  = effect[i];
+      chosen = 32'(1) << i;
+      placed = 1'b0;
+      for (int b = 15; b >= 0 && !placed; b--) begin
+        if (value[b]) begin
+          if (pivot[b] == '0) begin
+            pivot[b]     = value;
+            pivot_set[b] = chosen;
+            placed       = 1'b1;
+          end else begin
+            value  ^= pivot[b];
+            chosen ^= pivot_set[b];
+          end
+        end
+      end
+    end
+    value  = target;
+    chosen = '0;
+    for (int b = 15; b >= 0; b--) begin
+      if (value[b]) begin
+        if (pivot[b] == '0) $fatal(1, "free bits do not reach CRC bit %0d", b);
+        value  ^= pivot[b];
+        chosen ^= pivot_set[b];
+      end
+    end
+    foreach (free_bits[i]) if (chosen[i]) image[free_bits[i]] ^= 1'b1;
+    return image;
+  endfunction
+
+  // The last pulse of the program pass is taken with the sequencer idle and
+  // busy stuck high, so that it times out in the cycle in which the program
+  // pass hands over to the verify pass. Busy recovers at once, and the
+  // command must give no request after the timeout and end with the fuse
+  // stream off.
+  task automatic test_timeout_at_verify();
+    program_run        run;
+    bits_q             image;
+    bits_q             fuses;
+    logic       [31:0] value;
+    int                start;
+    int                last_one;
+    bit                asked;
+    bit                timed_out;
+    bit                at_handover;
+    int                late_requests;
+    int                late_reads;
+
+    check_value(WATCHDOG_LIMIT, 4, "bench built with WATCHDOG_LIMIT 4");
+    efuse.clear_all();
+    autoload_check("empty part");
+    reg_get(REG_FUSE_END, value);
+    start = value;
+    image = crc_zero_image();
+    fuses = session(image);
+    check_value(session_crc(image), 0, "session CRC solved to zero");
+    last_one = -1;
+    foreach (fuses[i]) if (fuses[i]) last_one = i;
+    check_value(last_one, fuses.size() - CRC_FUSES - TOKEN_FUSES + 1,
+                "last pulse is the only 1 of the last token");
+    tester_apply(image);
+
+    // Short pulses and no recovery leave the sequencer idle before the last
+    // token arrives
+    reg_set(REG_PULSE_WIDTH, 4);
+    efuse.set_recovery(0);
+    asked         = 1'b0;
+    timed_out     = 1'b0;
+    at_handover   = 1'b0;
+    late_requests = 0;
+    late_reads    = 0;
+    fork
+      run_program(run);
+      begin
+        do @(negedge clk); while (!dut.busy);
+        while (dut.busy && !asked) begin
+          if (req_valid && req_op == FUSE_PULSE && int'(req_addr) == start + last_one) begin
+            asked = 1'b1;
+            efuse.set_stuck_busy(1'b1);
+          end else begin
+            @(negedge clk);
+          end
+        end
+        while (dut.busy && !timed_out) begin
+          @(negedge clk);
+          if (done && timeout) begin
+            timed_out   = 1'b1;
+            at_handover = dut.u_program.seg_finish;
+            efuse.set_stuck_busy(1'b0);
+          end
+        end
+        while (dut.busy) begin
+          if (req_valid && req_ready) late_requests++;
+          if (fuse_read || fuse_pulse) late_reads++;
+          @(negedge clk);
+        end
+        check(!dut.stream_r && !dut.stream_inflight,
+              "fuse stream off and no read open when the PROGRAM ends");
+      end
+    join
+    check(asked, "last pulse of the program pass asked for");
+    check(timed_out, "last pulse timed out");
+    check(at_handover, "timeout in the cycle in which the verify pass would start");
+    check_value(late_requests, 0, "fuse requests taken after the timeout");
+    check_value(late_reads, 0, "fuse strobes after the timeout");
+    check_value(run.result[7:0], RES_BUSY_TIMEOUT, "timeout at the verify start: RESULT");
+    check_value(run.end_after, start + fuses.size(), "timeout at the verify start: FUSE_END");
+    check(!prog_on && !fuse_prog_en, "timeout at the verify start: program enable low");
+    repeat (20) begin
+      @(negedge clk);
+      if (dut.stream_r || dut.stream_inflight || fuse_read) begin
+        check(1'b0, "fuse stream runs after the PROGRAM");
+        break;
+      end
+    end
+    efuse.set_recovery(T_FUSE_REC);
+    load_check("LOAD after the timeout");
   endtask
 
   task automatic test_program();
@@ -1268,6 +1441,7 @@ module tb_repair_ctrl #(
       "list_full":         test_list_full();
       "flaky":             test_flaky();
       "busy_timeout":      test_busy_timeout();
+      "timeout_at_verify": test_timeout_at_verify();
       "program":           test_program();
       "refusals":          test_refusals();
       "no_room":           test_no_room();
