@@ -60,9 +60,11 @@ module zmb_repair_program
   typedef logic [SEG_LEN_W-1:0] seg_len_t;
 
   // verilog_format: off
-  localparam span_t FUSE_SPAN  = span_t'(FUSE_BITS);
-  localparam span_t FRAME_SPAN = REPAIR_FRAME_SPAN;
-  localparam span_t LENGTH_MAX = span_t'(16'hFFFF);
+  localparam span_t FUSE_SPAN   = span_t'(FUSE_BITS);
+  localparam span_t FRAME_SPAN  = REPAIR_FRAME_SPAN;
+  localparam span_t HEADER_SPAN = span_t'(SESSION_HEADER_W);
+  localparam span_t TOKEN_SPAN  = span_t'(TOKEN_W);
+  localparam span_t LENGTH_MAX  = span_t'(16'hFFFF);
   // verilog_format: on
 
   // Fuses of a segment, bit 0 first
@@ -103,6 +105,10 @@ module zmb_repair_program
   logic                     literal_nxt;
   span_t                    session_end_r;
   span_t                    session_end_nxt;
+  span_t                    payload_end_r;
+  span_t                    payload_end_nxt;
+  span_t                    token_limit_r;
+  span_t                    token_limit_nxt;
   logic                     programming_r;
   logic                     programming_nxt;
   logic                     seg_valid_r;
@@ -184,6 +190,7 @@ module zmb_repair_program
   logic  [ 3:0] pulse_limit;
   logic         seg_take;
   logic         seg_finish;
+  logic         seg_misplaced;
 
   assign timed_out = i_done && i_timeout;
 
@@ -231,6 +238,19 @@ module zmb_repair_program
   assign seg_take = enc_seg_ready && enc_seg_valid;
   assign seg_finish = enc_seg_ready && enc_session_done;
 
+  // Payload length check
+  // Tokens start 9 fuses apart from the payload start, so a token that does
+  // not end by the sized payload end is one that starts at or past it. The
+  // bound is kept as the last start of a whole token, which holds the
+  // pulses inside the session whatever the chain gives.
+  always_comb begin
+    case (enc_seg_len)
+      seg_len_t'(TOKEN_W):       seg_misplaced = span_t'(enc_seg_addr) > token_limit_r;
+      seg_len_t'(SESSION_CRC_W): seg_misplaced = span_t'(enc_seg_addr) != payload_end_r;
+      default:                   seg_misplaced = 1'b0;
+    endcase
+  end
+
   always_comb begin
     state_nxt        = state_r;
     outcome_nxt      = outcome_r;
@@ -238,6 +258,8 @@ module zmb_repair_program
     length_nxt       = length_r;
     literal_nxt      = literal_r;
     session_end_nxt  = session_end_r;
+    payload_end_nxt  = payload_end_r;
+    token_limit_nxt  = token_limit_r;
     programming_nxt  = programming_r;
     seg_valid_nxt    = seg_valid_r;
     seg_bits_nxt     = seg_bits_r;
@@ -311,6 +333,8 @@ module zmb_repair_program
         end else begin
           enc_start       = 1'b1;
           session_end_nxt = span_t'(i_fuse_end) + FRAME_SPAN + length_r;
+          payload_end_nxt = span_t'(i_fuse_end) + HEADER_SPAN + length_r;
+          token_limit_nxt = span_t'(i_fuse_end) + HEADER_SPAN - TOKEN_SPAN + length_r;
           programming_nxt = 1'b1;
           seg_valid_nxt   = 1'b0;
           outcome_nxt     = RES_OK;
@@ -456,11 +480,22 @@ module zmb_repair_program
     endcase
 
     // Segment loading
+    // A segment outside the sized payload is dropped unused, and the drain
+    // completes the rotation. Earlier segments have had all their pulses
+    // asked for or their compare done by then.
     if (seg_take) begin
-      seg_valid_nxt = 1'b1;
-      seg_addr_nxt  = span_t'(enc_seg_addr);
-      seg_bits_nxt  = enc_seg_bits;
-      seg_len_nxt   = enc_seg_len;
+      if (seg_misplaced) begin
+        outcome_nxt   = RES_IMAGE_CHANGED;
+        o_fail_write  = 1'b1;
+        o_fail_addr   = enc_seg_addr;
+        o_stream_stop = 1'b1;
+        state_nxt     = S_PRG_DRAIN;
+      end else begin
+        seg_valid_nxt = 1'b1;
+        seg_addr_nxt  = span_t'(enc_seg_addr);
+        seg_bits_nxt  = enc_seg_bits;
+        seg_len_nxt   = enc_seg_len;
+      end
     end
 
     // Watchdog
@@ -495,6 +530,8 @@ module zmb_repair_program
       length_r      <= '0;
       literal_r     <= 1'b0;
       session_end_r <= '0;
+      payload_end_r <= '0;
+      token_limit_r <= '0;
       programming_r <= 1'b0;
       seg_valid_r   <= 1'b0;
       seg_bits_r    <= '0;
@@ -509,6 +546,8 @@ module zmb_repair_program
       length_r      <= length_nxt;
       literal_r     <= literal_nxt;
       session_end_r <= session_end_nxt;
+      payload_end_r <= payload_end_nxt;
+      token_limit_r <= token_limit_nxt;
       programming_r <= programming_nxt;
       seg_valid_r   <= seg_valid_nxt;
       seg_bits_r    <= seg_bits_nxt;
@@ -542,6 +581,11 @@ module zmb_repair_program
   a_pulse_in_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && (o_req_op == FUSE_PULSE) |->
       (span_t'(o_req_addr) >= span_t'(i_fuse_end)) && (span_t'(o_req_addr) < session_end_r));
+
+  a_segment_in_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seg_valid_r && (state_r inside {S_PRG_PULSE, S_PRG_VERIFY, S_PRG_RETRY, S_PRG_RETRY_WAIT}) |->
+      (seg_addr_r >= span_t'(i_fuse_end)) && (seg_addr_r + span_t'(seg_len_r) <= session_end_r));
 
   a_retry_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
