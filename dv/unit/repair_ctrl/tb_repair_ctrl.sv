@@ -153,9 +153,22 @@ module tb_repair_ctrl #(
       .o_busy   (fuse_busy)
   );
 
-  // Bits enter SRAM N_SRAMS - 1 and leave bit 0 of SRAM 0
+  // Bits enter SRAM N_SRAMS - 1 and leave bit 0 of SRAM 0. A defective
+  // register can be set up to give other bits at the tail from a given shift
+  // after the last capture, and the controller feeds them back to the head.
+  logic                  change_on = 1'b0;
+  int                    change_from = 0;
+  logic [CHAIN_BITS-1:0] change_image = '0;
+  int                    shift_count = 0;
+
+  always @(posedge clk) begin
+    if (chain_capture) shift_count <= 0;
+    else if (chain_shift) shift_count <= shift_count + 1;
+  end
+
   assign link[N_SRAMS] = chain_in;
-  assign chain_out     = link[0];
+  assign chain_out = (change_on && shift_count >= change_from) ?
+      change_image[shift_count%CHAIN_BITS] : link[0];
 
   for (genvar s = 0; s < N_SRAMS; s++) begin : gen_sram
     zmb_repair_reg #(
@@ -1056,6 +1069,245 @@ module tb_repair_ctrl #(
     load_check("LOAD after the timeout");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Image changed between rotations
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int        start;
+    int        size;
+    bit [31:0] bits;
+    bit        token;
+  } segment_t;
+
+  typedef segment_t segments_q[$];
+
+  class pass_outcome;
+    int    length;
+    int    result;
+    int    fail_addr;
+    bits_q fuses;
+  endclass
+
+  // Segments of a session that carries the tokens of image under a header
+  // of the sized length, offsets from the session start
+  function automatic segments_q image_segments(input int length, input bits_q image);
+    segments_q    segments;
+    ints_q        tokens;
+    bits_q        fuses;
+    bit    [31:0] header;
+    bit    [15:0] crc;
+    segment_t     segment;
+    header = make_header(length);
+    tokens = encode(image);
+    segments.push_back('{start: 0, size: HEADER_FUSES, bits: header, token: 1'b0});
+    for (int i = 0; i < HEADER_FUSES; i++) fuses.push_back(header[i]);
+    foreach (tokens[t]) begin
+      segments.push_back('{start: HEADER_FUSES + TOKEN_FUSES * t, size: TOKEN_FUSES,
+                           bits: 32'(tokens[t]), token: 1'b1});
+      for (int i = 0; i < TOKEN_FUSES; i++) fuses.push_back(bit'((tokens[t] >> i) & 1));
+    end
+    crc = crc16(fuses);
+    segment = '{start: HEADER_FUSES + TOKEN_FUSES * tokens.size(), size: CRC_FUSES, bits: '0,
+                token: 1'b0};
+    for (int i = 0; i < CRC_FUSES; i++) segment.bits[i] = crc[CRC_FUSES-1-i];
+    segments.push_back(segment);
+    return segments;
+  endfunction
+
+  function automatic bit misplaced(input segment_t segment, input int length);
+    if (segment.token) return segment.start >= HEADER_FUSES + length;
+    return segment.size == CRC_FUSES && segment.start != HEADER_FUSES + length;
+  endfunction
+
+  // PROGRAM on fuses that blow at their first pulse, with the chain giving
+  // sized, programmed and verified in its three rotations
+  function automatic pass_outcome changed_outcome(input bits_q sized, input bits_q programmed,
+                                                  input bits_q verified, input int start);
+    pass_outcome outcome;
+    segments_q   segments;
+    outcome           = new();
+    outcome.length    = TOKEN_FUSES * encode(sized).size();
+    outcome.result    = RES_OK;
+    outcome.fail_addr = -1;
+    repeat (HEADER_FUSES + outcome.length + CRC_FUSES) outcome.fuses.push_back(1'b0);
+
+    segments = image_segments(outcome.length, programmed);
+    foreach (segments[s]) begin
+      if (misplaced(segments[s], outcome.length)) begin
+        outcome.result    = RES_IMAGE_CHANGED;
+        outcome.fail_addr = start + segments[s].start;
+        return outcome;
+      end
+      for (int i = 0; i < segments[s].size; i++) begin
+        if (segments[s].bits[i]) outcome.fuses[segments[s].start+i] = 1'b1;
+      end
+    end
+
+    // A fuse that reads 0 where the session has 1 blows at its retry
+    segments = image_segments(outcome.length, verified);
+    foreach (segments[s]) begin
+      if (misplaced(segments[s], outcome.length)) begin
+        outcome.result    = RES_IMAGE_CHANGED;
+        outcome.fail_addr = start + segments[s].start;
+        return outcome;
+      end
+      for (int i = 0; i < segments[s].size; i++) begin
+        if (outcome.fuses[segments[s].start+i] && !segments[s].bits[i]) begin
+          outcome.result    = RES_FUSE_UNEXPECTED;
+          outcome.fail_addr = start + segments[s].start + i;
+          return outcome;
+        end
+        if (segments[s].bits[i]) outcome.fuses[segments[s].start+i] = 1'b1;
+      end
+    end
+    return outcome;
+  endfunction
+
+  // The chain gives changed from the program rotation (rotation 1) or the
+  // verify rotation (rotation 2) on
+  task automatic program_changed(input bits_q sized, input bits_q changed, input int rotation,
+                                 input int result, input string what);
+    program_run          run;
+    pass_outcome         outcome;
+    bits_q               blown;
+    logic         [31:0] value;
+    int                  session_end;
+    int                  pulse_last;
+    real                 limit;
+
+    efuse.clear_all();
+    autoload_check({what, ": empty part"});
+    reg_get(REG_FUSE_END, value);
+    outcome = changed_outcome(sized, (rotation == 1) ? changed : sized, changed, int'(value));
+    check_value(outcome.result, result, {what, ": case set up"});
+    session_end = int'(value) + HEADER_FUSES + outcome.length + CRC_FUSES;
+    tester_apply(sized);
+    foreach (changed[i]) change_image[i] = changed[i];
+    change_from = rotation * CHAIN_BITS;
+    change_on   = 1'b1;
+    run_program(run);
+    change_on = 1'b0;
+
+    reg_get(REG_FAIL_ADDR, value);
+    check_value(run.result[7:0], outcome.result, {what, ": RESULT"});
+    if (outcome.result != RES_OK) check_value(value, outcome.fail_addr, {what, ": FAIL_ADDR"});
+    check_value(run.end_after, session_end, {what, ": FUSE_END moved past the sized session"});
+    check(!prog_on && !fuse_prog_en, {what, ": program enable low"});
+    check(pins() == sized, {what, ": repair pins unchanged"});
+
+    blown = margin_array();
+    foreach (blown[f]) begin
+      if (blown[f] != ((f >= run.start && f < session_end) ? outcome.fuses[f-run.start] : 1'b0)) begin
+        check(1'b0, $sformatf("%s: fuse %0d is %0d at margin", what, f, blown[f]));
+      end
+    end
+    checks++;
+    // Pulses of the failing rotation stay below FAIL_ADDR. A verify rotation
+    // follows a program pass that pulsed the whole session once.
+    pulse_last = -1;
+    foreach (run.pulse_addresses[i]) begin
+      check(run.pulse_addresses[i] >= run.start, $sformatf(
+            "%s: pulse at fuse %0d before the session", what, run.pulse_addresses[i]));
+      if (rotation == 1 || i >= ones(session(sized))) begin
+        if (run.pulse_addresses[i] > pulse_last) pulse_last = run.pulse_addresses[i];
+      end
+    end
+    if (outcome.result != RES_OK) begin
+      check(pulse_last < outcome.fail_addr, $sformatf(
+            "%s: pulse at fuse %0d at or past FAIL_ADDR", what, pulse_last));
+    end
+    limit = program_bound(run.pulses, run.words, int'(pulse_width), int'(prog_setup));
+    check(real'(run.cycles) <= limit, $sformatf(
+          "%s: PROGRAM took %0d cycles, bound %0.1f", what, run.cycles, limit));
+    $display("%s: result %0d at fuse %0d, %0d pulses, %0d cycles", what, run.result[7:0], value,
+             run.pulses, run.cycles);
+    autoload_check({what, ": autoload after"});
+  endtask
+
+  // A copy of image whose payload is longer (longer set) or shorter than
+  // that of image: a few random bits set, or a random stretch cleared
+  function automatic bits_q length_changed(input bits_q image, input bit longer);
+    bits_q changed;
+    int    tokens;
+    int    position;
+    int    stretch;
+    tokens = encode(image).size();
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      changed = image;
+      if (longer) begin
+        repeat ($urandom_range(3, 1)) changed[$urandom_range(CHAIN_BITS-1)] = 1'b1;
+      end else begin
+        stretch  = $urandom_range(32, 8);
+        position = $urandom_range(CHAIN_BITS - stretch);
+        for (int i = position; i < position + stretch; i++) changed[i] = 1'b0;
+      end
+      if (longer ? (encode(changed).size() > tokens) : (encode(changed).size() < tokens)) begin
+        return changed;
+      end
+    end
+    $fatal(1, "no %s image found", longer ? "longer" : "shorter");
+    return changed;
+  endfunction
+
+  // The program rotation gives a payload that runs past or ends short of the
+  // sized one
+  task automatic test_image_changed_program();
+    bits_q sized;
+    for (int round = 0; round < 4; round++) begin
+      sized = image_fitting(FUSE_BITS - 60, 40);
+      program_changed(sized, length_changed(sized, round % 2 == 0), 1, RES_IMAGE_CHANGED,
+                      $sformatf("program rotation %s (%0d)", (round % 2 == 0) ? "past" : "short",
+                                round));
+    end
+  endtask
+
+  function automatic int ones(input bits_q bits);
+    int count;
+    count = 0;
+    foreach (bits[i]) count += bits[i];
+    return count;
+  endfunction
+
+  function automatic bits_q literal_one();
+    bits_q bits;
+    bits.push_back(1'b1);
+    repeat (7) bits.push_back(1'b0);
+    return bits;
+  endfunction
+
+  // The verify rotation gives a payload that runs past or ends short of the
+  // programmed one. Its tokens cover the programmed ones fuse by fuse, so
+  // the compare gives retries but no failure before the length check. Two
+  // random changes follow, which the model decides.
+  task automatic test_image_changed_verify();
+    bits_q sized;
+    bits_q changed;
+
+    // Single-1 literals against literals alternating with runs of two
+    sized.delete();
+    changed.delete();
+    while (sized.size() < CHAIN_BITS) sized.push_back(sized.size() % 8 == 0);
+    while (changed.size() + 18 <= CHAIN_BITS) changed = {changed, literal_one(), 1'b0, 1'b0};
+    while (changed.size() < CHAIN_BITS) changed.push_back(changed.size() % 10 == 0);
+    program_changed(sized, changed, 2, RES_IMAGE_CHANGED, "verify rotation past");
+
+    // Two single-1 literals and a run, against one literal and a longer run
+    sized   = {literal_one(), literal_one()};
+    changed = literal_one();
+    while (sized.size() < CHAIN_BITS) sized.push_back(1'b0);
+    while (changed.size() < CHAIN_BITS) changed.push_back(1'b0);
+    program_changed(sized, changed, 2, RES_IMAGE_CHANGED, "verify rotation short");
+
+    for (int round = 0; round < 2; round++) begin
+      pass_outcome outcome;
+      sized   = image_fitting(FUSE_BITS - 60, 40);
+      changed = length_changed(sized, round == 0);
+      outcome = changed_outcome(sized, sized, changed, 0);
+      program_changed(sized, changed, 2, outcome.result, $sformatf("verify rotation random %0d",
+                                                                    round));
+    end
+  endtask
+
   task automatic test_program();
     program_run        run;
     bits_q             image;
@@ -1442,6 +1694,8 @@ module tb_repair_ctrl #(
       "flaky":             test_flaky();
       "busy_timeout":      test_busy_timeout();
       "timeout_at_verify": test_timeout_at_verify();
+      "image_changed_program": test_image_changed_program();
+      "image_changed_verify": test_image_changed_verify();
       "program":           test_program();
       "refusals":          test_refusals();
       "no_room":           test_no_room();
