@@ -918,11 +918,11 @@ module tb_repair_ctrl #(
   function automatic bits_q crc_zero_image();
     bits_q        image;
     int           lead;
-    int           free_bits [$];
+    int           free_bits[ $];
     bit    [15:0] target;
-    bit    [15:0] effect    [$];
-    bit    [15:0] pivot     [16];
-    bit    [31:0] pivot_set [16];
+    bit    [15:0] effect   [ $];
+    bit    [15:0] pivot    [16];
+    bit    [31:0] pivot_set[16];
     bit    [15:0] value;
     bit    [31:0] chosen;
     bit           placed;
@@ -961,7 +961,7 @@ module tb_repair_ctrl #(
             pivot_set[b] = chosen;
             placed       = 1'b1;
           end else begin
-            value  ^= pivot[b];
+            value ^= pivot[b];
             chosen ^= pivot_set[b];
           end
         end
@@ -972,7 +972,7 @@ module tb_repair_ctrl #(
     for (int b = 15; b >= 0; b--) begin
       if (value[b]) begin
         if (pivot[b] == '0) $fatal(1, "free bits do not reach CRC bit %0d", b);
-        value  ^= pivot[b];
+        value ^= pivot[b];
         chosen ^= pivot_set[b];
       end
     end
@@ -1091,24 +1091,28 @@ module tb_repair_ctrl #(
   // Segments of a session that carries the tokens of image under a header
   // of the sized length, offsets from the session start
   function automatic segments_q image_segments(input int length, input bits_q image);
-    segments_q    segments;
-    ints_q        tokens;
-    bits_q        fuses;
-    bit    [31:0] header;
-    bit    [15:0] crc;
-    segment_t     segment;
+    segments_q        segments;
+    ints_q            tokens;
+    bits_q            fuses;
+    bit        [31:0] header;
+    bit        [15:0] crc;
+    segment_t         segment;
     header = make_header(length);
     tokens = encode(image);
     segments.push_back('{start: 0, size: HEADER_FUSES, bits: header, token: 1'b0});
     for (int i = 0; i < HEADER_FUSES; i++) fuses.push_back(header[i]);
     foreach (tokens[t]) begin
       segments.push_back('{start: HEADER_FUSES + TOKEN_FUSES * t, size: TOKEN_FUSES,
-                           bits: 32'(tokens[t]), token: 1'b1});
+                         bits: 32'(tokens[t]), token: 1'b1});
       for (int i = 0; i < TOKEN_FUSES; i++) fuses.push_back(bit'((tokens[t] >> i) & 1));
     end
     crc = crc16(fuses);
-    segment = '{start: HEADER_FUSES + TOKEN_FUSES * tokens.size(), size: CRC_FUSES, bits: '0,
-                token: 1'b0};
+    segment = '{
+        start: HEADER_FUSES + TOKEN_FUSES * tokens.size(),
+        size: CRC_FUSES,
+        bits: '0,
+        token: 1'b0
+    };
     for (int i = 0; i < CRC_FUSES; i++) segment.bits[i] = crc[CRC_FUSES-1-i];
     segments.push_back(segment);
     return segments;
@@ -1167,13 +1171,13 @@ module tb_repair_ctrl #(
   // verify rotation (rotation 2) on
   task automatic program_changed(input bits_q sized, input bits_q changed, input int rotation,
                                  input int result, input string what);
-    program_run          run;
-    pass_outcome         outcome;
-    bits_q               blown;
-    logic         [31:0] value;
-    int                  session_end;
-    int                  pulse_last;
-    real                 limit;
+    program_run         run;
+    pass_outcome        outcome;
+    bits_q              blown;
+    logic        [31:0] value;
+    int                 session_end;
+    int                 pulse_last;
+    real                limit;
 
     efuse.clear_all();
     autoload_check({what, ": empty part"});
@@ -1255,9 +1259,8 @@ module tb_repair_ctrl #(
     bits_q sized;
     for (int round = 0; round < 4; round++) begin
       sized = image_fitting(FUSE_BITS - 60, 40);
-      program_changed(sized, length_changed(sized, round % 2 == 0), 1, RES_IMAGE_CHANGED,
-                      $sformatf("program rotation %s (%0d)", (round % 2 == 0) ? "past" : "short",
-                                round));
+      program_changed(sized, length_changed(sized, round % 2 == 0), 1, RES_IMAGE_CHANGED, $sformatf(
+                      "program rotation %s (%0d)", (round % 2 == 0) ? "past" : "short", round));
     end
   endtask
 
@@ -1303,8 +1306,8 @@ module tb_repair_ctrl #(
       sized   = image_fitting(FUSE_BITS - 60, 40);
       changed = length_changed(sized, round == 0);
       outcome = changed_outcome(sized, sized, changed, 0);
-      program_changed(sized, changed, 2, outcome.result, $sformatf("verify rotation random %0d",
-                                                                    round));
+      program_changed(sized, changed, 2, outcome.result, $sformatf(
+                      "verify rotation random %0d", round));
     end
   endtask
 
@@ -1684,26 +1687,26 @@ module tb_repair_ctrl #(
     repeat (2) @(negedge clk);
     $display("test %s", test_name);
     case (test_name)
-      "autoload_empty":    test_autoload_empty();
-      "autoload_sessions": test_autoload_sessions();
-      "moved_spare":       test_moved_spare();
-      "dense_list":        test_dense_list();
-      "autoload_random":   test_autoload_random();
-      "fallback":          test_fallback();
-      "list_full":         test_list_full();
-      "flaky":             test_flaky();
-      "busy_timeout":      test_busy_timeout();
-      "timeout_at_verify": test_timeout_at_verify();
+      "autoload_empty":        test_autoload_empty();
+      "autoload_sessions":     test_autoload_sessions();
+      "moved_spare":           test_moved_spare();
+      "dense_list":            test_dense_list();
+      "autoload_random":       test_autoload_random();
+      "fallback":              test_fallback();
+      "list_full":             test_list_full();
+      "flaky":                 test_flaky();
+      "busy_timeout":          test_busy_timeout();
+      "timeout_at_verify":     test_timeout_at_verify();
       "image_changed_program": test_image_changed_program();
-      "image_changed_verify": test_image_changed_verify();
-      "program":           test_program();
-      "refusals":          test_refusals();
-      "no_room":           test_no_room();
-      "program_faults":    test_program_faults();
-      "overlap":           test_overlap();
-      "reset_in_pulse":    test_reset_in_pulse();
-      "chain_access":      test_chain_access();
-      default:             check(1'b0, {"unknown test ", test_name});
+      "image_changed_verify":  test_image_changed_verify();
+      "program":               test_program();
+      "refusals":              test_refusals();
+      "no_room":               test_no_room();
+      "program_faults":        test_program_faults();
+      "overlap":               test_overlap();
+      "reset_in_pulse":        test_reset_in_pulse();
+      "chain_access":          test_chain_access();
+      default:                 check(1'b0, {"unknown test ", test_name});
     endcase
     repeat (5) @(negedge clk);
     if (!efuse.errors_expected) check_value(efuse.errors, 0, "fuse protocol errors");
