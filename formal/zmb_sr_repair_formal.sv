@@ -30,6 +30,7 @@ module zmb_sr_repair_formal
   localparam int CHECK_OWNER    = 1;
   localparam int CHECK_PROGRAM  = 2;
   localparam int CHECK_AUTOLOAD = 3;
+  localparam int CHECK_STREAM   = 4;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -224,25 +225,19 @@ module zmb_sr_repair_formal
     assert property (@(posedge i_clk)
       !check || !u_dut.access_r || u_dut.state_r inside {5'd0, 5'd14, 5'd15});
 
-    // Fuse stream off, no stream read open, no own request open. A pulse that
-    // times out in the cycle the verify pass starts leaves the stream on in
-    // the drain, where the timeout has already dropped the enable, and after
-    // the PROGRAM until the next restart.
+    // Fuse stream on only in the passes that read it, and no stream read or
+    // own request open where none can be. A timeout cancels a restart in its
+    // own cycle, so a pass that ends at the watchdog leaves the stream off.
     logic stream_pass;
-    logic stream_left;
 
     assign stream_pass = u_dut.state_r inside {[5'd1 : 5'd3], [5'd5 : 5'd10], 5'd20};
-    assign stream_left = u_dut.stream_r && !stream_pass;
 
     stream_off :
-    assert property (@(posedge i_clk)
-      !check || !stream_left || (
-        u_dut.state_r inside {5'd0, [5'd14 : 5'd19], 5'd23, 5'd25} &&
-        (u_dut.state_r != 5'd23 || !u_fuse_sequencer.prog_en_r)));
+    assert property (@(posedge i_clk) !check || !u_dut.stream_r || stream_pass);
 
     stream_closed :
     assert property (@(posedge i_clk)
-      !check || !(u_dut.state_r inside {5'd5, 5'd10, 5'd12, 5'd13, 5'd24}) ||
+      !check || !(u_dut.state_r inside {5'd0, 5'd5, 5'd10, [5'd12 : 5'd19], 5'd24, 5'd25}) ||
         !u_dut.stream_inflight);
 
     own_request_closed :
@@ -395,6 +390,22 @@ module zmb_sr_repair_formal
 
     enable_in_program :
     assert property (@(posedge i_clk) !check || !fuse_prog_en || program_running);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fuse stream between passes
+  // ---------------------------------------------------------------------------
+  // The last cycle of a pass counts as idle, because the stream flop and the
+  // read in flight seen there are what the next command starts with
+  if (CHECK == CHECK_STREAM) begin : gen_stream
+    logic passes_idle;
+
+    assign passes_idle = (!u_dut.load_busy || u_dut.load_idle_nxt) &&
+        (!u_dut.program_busy || u_dut.program_idle_nxt);
+
+    stream_idle :
+    assert property (@(posedge i_clk)
+      !check || !passes_idle || (!u_dut.stream_r && !u_dut.stream_inflight));
   end
 
   // ---------------------------------------------------------------------------
