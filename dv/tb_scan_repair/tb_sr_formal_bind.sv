@@ -37,6 +37,13 @@ module tb_sr_formal_bind
     input logic     i_chain_capture,
     input logic     i_chain_update,
     input logic     i_chain_clear,
+    // Passes and fuse stream
+    input logic     i_load_busy,
+    input logic     i_load_idle_nxt,
+    input logic     i_program_busy,
+    input logic     i_program_idle_nxt,
+    input logic     i_stream,
+    input logic     i_stream_inflight,
     // Fuse port
     input logic     i_fuse_read,
     input logic     i_fuse_busy,
@@ -88,6 +95,17 @@ module tb_sr_formal_bind
   else $error("tb_sr_formal_bind: node sees the chain without access");
 
   // ---------------------------------------------------------------------------
+  // Fuse stream between passes
+  // ---------------------------------------------------------------------------
+  // The last cycle of a pass counts as idle, because the stream flop and the
+  // read in flight seen there are what the next command starts with
+  a_stream_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_load_busy || i_load_idle_nxt) && (!i_program_busy || i_program_idle_nxt) |->
+      !i_stream && !i_stream_inflight)
+  else $error("tb_sr_formal_bind: fuse stream on or a stream read open with no pass running");
+
+  // ---------------------------------------------------------------------------
   // Autoload time
   // ---------------------------------------------------------------------------
   // The bound of the specification, with the chain clears standing for the
@@ -124,8 +142,8 @@ module tb_sr_formal_bind
 
 endmodule
 
-// Chain access is the one controller flag taken by name, because STATUS shows
-// it only while the register node addresses STATUS
+// Chain access and the pass and stream flags are taken from the controller by
+// name, because no port or register shows them in every cycle
 bind zmb_scan_repair_top tb_sr_formal_bind #(
     .CHAIN_BITS(N_SRAMS * SRAM_REPAIR_BITS),
     .T_FUSE_ACC(T_FUSE_ACC)
@@ -157,6 +175,12 @@ bind zmb_scan_repair_top tb_sr_formal_bind #(
     .i_chain_capture         (chain_capture),
     .i_chain_update          (chain_update),
     .i_chain_clear           (chain_clear),
+    .i_load_busy             (u_repair_ctrl.load_busy),
+    .i_load_idle_nxt         (u_repair_ctrl.load_idle_nxt),
+    .i_program_busy          (u_repair_ctrl.program_busy),
+    .i_program_idle_nxt      (u_repair_ctrl.program_idle_nxt),
+    .i_stream                (u_repair_ctrl.stream_r),
+    .i_stream_inflight       (u_repair_ctrl.stream_inflight),
     .i_fuse_read             (o_fuse_read),
     .i_fuse_busy             (i_fuse_busy),
     .i_repair_valid          (o_repair_valid)
