@@ -4,50 +4,59 @@
 
 module tb_sr_formal_bind
   import zmb_sn_pkg::*;
+  import zmb_repair_pkg::*;
 #(
     parameter int CHAIN_BITS = 27,
     parameter int T_FUSE_ACC = 4
 ) (
-    input logic     i_clk,
-    input logic     i_rst_n,
-    input logic     i_node_rst_n,
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic         i_node_rst_n,
     // Framing of the first three nodes
-    input sn_word_t i_reg_node_word,
-    input header_t  i_reg_node_header,
-    input logic     i_reg_node_error,
-    input frame_t   i_reg_node_frame_words,
-    input sn_word_t i_chain_node_word,
-    input header_t  i_chain_node_header,
-    input logic     i_chain_node_error,
-    input frame_t   i_chain_node_frame_words,
-    input sn_word_t i_core_node_word,
-    input header_t  i_core_node_header,
-    input logic     i_core_node_error,
-    input frame_t   i_core_node_frame_words,
+    input sn_word_t     i_reg_node_word,
+    input header_t      i_reg_node_header,
+    input logic         i_reg_node_error,
+    input frame_t       i_reg_node_frame_words,
+    input sn_word_t     i_chain_node_word,
+    input header_t      i_chain_node_header,
+    input logic         i_chain_node_error,
+    input frame_t       i_chain_node_frame_words,
+    input sn_word_t     i_core_node_word,
+    input header_t      i_core_node_header,
+    input logic         i_core_node_error,
+    input frame_t       i_core_node_frame_words,
     // Repair chain
-    input logic     i_access,
-    input logic     i_node_shift,
-    input logic     i_node_scan_in,
-    input logic     i_node_capture,
-    input logic     i_node_update,
-    input logic     i_node_scan_out,
-    input logic     i_chain_shift,
-    input logic     i_chain_in,
-    input logic     i_chain_out,
-    input logic     i_chain_capture,
-    input logic     i_chain_update,
-    input logic     i_chain_clear,
+    input logic         i_access,
+    input logic         i_node_shift,
+    input logic         i_node_scan_in,
+    input logic         i_node_capture,
+    input logic         i_node_update,
+    input logic         i_node_scan_out,
+    input logic         i_chain_shift,
+    input logic         i_chain_in,
+    input logic         i_chain_out,
+    input logic         i_chain_capture,
+    input logic         i_chain_update,
+    input logic         i_chain_clear,
     // Passes and fuse stream
-    input logic     i_load_busy,
-    input logic     i_load_idle_nxt,
-    input logic     i_program_busy,
-    input logic     i_program_idle_nxt,
-    input logic     i_stream,
-    input logic     i_stream_inflight,
+    input logic         i_load_busy,
+    input logic         i_load_idle_nxt,
+    input logic         i_program_busy,
+    input logic         i_program_idle_nxt,
+    input logic         i_stream,
+    input logic         i_stream_inflight,
+    // Fuse requests and session
+    input logic         i_req_valid,
+    input fuse_op_e     i_req_op,
+    input fuse_addr_t   i_req_addr,
+    input fuse_addr_t   i_fuse_end,
+    input repair_span_t i_session_end,
     // Fuse port
-    input logic     i_fuse_read,
-    input logic     i_fuse_busy,
-    input logic     i_repair_valid
+    input logic         i_fuse_read,
+    input logic         i_fuse_pulse,
+    input fuse_addr_t   i_fuse_addr,
+    input logic         i_fuse_busy,
+    input logic         i_repair_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -106,6 +115,22 @@ module tb_sr_formal_bind
   else $error("tb_sr_formal_bind: fuse stream on or a stream read open with no pass running");
 
   // ---------------------------------------------------------------------------
+  // Pulse addresses
+  // ---------------------------------------------------------------------------
+  a_pulse_request_in_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && i_req_op == FUSE_PULSE |->
+      i_req_addr >= i_fuse_end && repair_span_t'(i_req_addr) < i_session_end)
+  else $error("tb_sr_formal_bind: pulse request at fuse %0d outside the session [%0d, %0d)",
+              i_req_addr, i_fuse_end, i_session_end);
+
+  a_pulse_in_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fuse_pulse |-> i_fuse_addr >= i_fuse_end && repair_span_t'(i_fuse_addr) < i_session_end)
+  else $error("tb_sr_formal_bind: pulse at fuse %0d outside the session [%0d, %0d)",
+              i_fuse_addr, i_fuse_end, i_session_end);
+
+  // ---------------------------------------------------------------------------
   // Autoload time
   // ---------------------------------------------------------------------------
   // The bound of the specification, with the chain clears standing for the
@@ -142,8 +167,9 @@ module tb_sr_formal_bind
 
 endmodule
 
-// Chain access and the pass and stream flags are taken from the controller by
-// name, because no port or register shows them in every cycle
+// Chain access, the pass and stream flags and the session end are taken from
+// the controller by name, because no port or register shows them in every
+// cycle
 bind zmb_scan_repair_top tb_sr_formal_bind #(
     .CHAIN_BITS(N_SRAMS * SRAM_REPAIR_BITS),
     .T_FUSE_ACC(T_FUSE_ACC)
@@ -181,7 +207,14 @@ bind zmb_scan_repair_top tb_sr_formal_bind #(
     .i_program_idle_nxt      (u_repair_ctrl.program_idle_nxt),
     .i_stream                (u_repair_ctrl.stream_r),
     .i_stream_inflight       (u_repair_ctrl.stream_inflight),
+    .i_req_valid             (fuse_req_valid),
+    .i_req_op                (fuse_req_op),
+    .i_req_addr              (fuse_req_addr),
+    .i_fuse_end              (u_repair_ctrl.fuse_end),
+    .i_session_end           (u_repair_ctrl.u_program.session_end_r),
     .i_fuse_read             (o_fuse_read),
+    .i_fuse_pulse            (o_fuse_pulse),
+    .i_fuse_addr             (o_fuse_addr),
     .i_fuse_busy             (i_fuse_busy),
     .i_repair_valid          (o_repair_valid)
 );
