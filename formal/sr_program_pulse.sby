@@ -3,10 +3,8 @@
 # =============================================================================
 
 # Same harness as sr_chain_owner. A fuse pulse comes only with the program
-# enable, and both only while STATUS shows a running PROGRAM. Pulse addresses
-# against FUSE_END and FUSE_BITS are not part of this job, because they hold
-# only while the chain returns the same image in every rotation, which this
-# harness leaves free.
+# enable, and both only while STATUS shows a running PROGRAM. Where a pulse
+# may land is proven by sr_pulse_address.
 
 [options]
 mode prove

@@ -31,6 +31,7 @@ module zmb_sr_repair_formal
   localparam int CHECK_PROGRAM  = 2;
   localparam int CHECK_AUTOLOAD = 3;
   localparam int CHECK_STREAM   = 4;
+  localparam int CHECK_ADDRESS  = 5;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -406,6 +407,95 @@ module zmb_sr_repair_formal
     stream_idle :
     assert property (@(posedge i_clk)
       !check || !passes_idle || (!u_dut.stream_r && !u_dut.stream_inflight));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pulse addresses
+  // ---------------------------------------------------------------------------
+  // The session end is the one fixed by the size pass, whatever image the
+  // chain gives in the later rotations
+  if (CHECK == CHECK_ADDRESS) begin : gen_address
+    logic [19:0] session_first;
+    logic [19:0] session_end;
+    logic [19:0] payload_end;
+    logic [19:0] length;
+    logic [19:0] cursor;
+    logic [19:0] seg_first;
+    logic [19:0] seg_end;
+    logic [19:0] retry_addr;
+    logic        pulse_request;
+    logic        sized;
+    logic        taking;
+    logic        pulse_held;
+
+    assign session_first = 20'(u_dut.fuse_end);
+    assign session_end   = 20'(u_dut.u_program.session_end_r);
+    assign payload_end   = 20'(u_dut.u_program.payload_end_r);
+    assign length        = 20'(u_dut.u_program.length_r);
+    assign cursor        = 20'(u_dut.u_program.u_encoder.cursor_r);
+    assign seg_first     = 20'(u_dut.u_program.seg_addr_r);
+    assign seg_end       = seg_first + 20'(u_dut.u_program.seg_len_r);
+    assign retry_addr    = 20'(u_dut.u_program.retry_addr_r);
+    assign pulse_request = req_valid && req_op == FUSE_PULSE;
+    assign sized         = u_dut.state_r inside {[5'd19 : 5'd25]};
+    assign taking        = u_dut.state_r inside {[5'd19 : 5'd22]};
+    assign pulse_held    = u_fuse_sequencer.state_r inside {[3'd3 : 3'd6]};
+
+    pulse_request_in_session :
+    assert property (@(posedge i_clk)
+      !check || !pulse_request ||
+        (20'(req_addr) >= session_first && 20'(req_addr) < session_end));
+
+    pulse_in_session :
+    assert property (@(posedge i_clk)
+      !check || !fuse_pulse ||
+        (20'(fuse_addr) >= session_first && 20'(fuse_addr) < session_end));
+
+    // Induction helpers
+    // FUSE_END never passes the array and the size count saturates, so the
+    // room check of the size pass cannot wrap
+    sizes_bounded :
+    assert property (@(posedge i_clk)
+      !check || (session_first <= 20'(FUSE_BITS) && length <= 20'h1_0007));
+
+    // FUSE_END and the sized bounds stay fixed from the size pass to the
+    // end of the PROGRAM
+    bounds_fixed :
+    assert property (@(posedge i_clk)
+      !check || u_dut.u_program.programming_r == sized && (!sized || (
+        session_end == session_first + 20'd48 + length &&
+        payload_end == session_first + 20'd32 + length &&
+        20'(u_dut.u_program.token_limit_r) == session_first + 20'd23 + length &&
+        session_end <= 20'(FUSE_BITS))));
+
+    // The encoder offers the header at FUSE_END and later segments no lower
+    // than the payload start
+    encoder_cursor :
+    assert property (@(posedge i_clk)
+      !check || !taking || (
+        (u_dut.u_program.u_encoder.phase_r != 2'd0 || cursor == session_first) &&
+        (u_dut.u_program.u_encoder.phase_r != 2'd1 ||
+         (cursor >= session_first + 20'd32 && cursor <= payload_end))));
+
+    // A held segment lies in the session with its bits inside its length, and
+    // a retry fuse inside the segment
+    segment_in_session :
+    assert property (@(posedge i_clk)
+      !check || !taking || !u_dut.u_program.seg_valid_r || (
+        seg_first >= session_first && seg_end <= session_end &&
+        u_dut.u_program.seg_mask_r == u_dut.u_program.segment_mask(u_dut.u_program.seg_len_r) &&
+        (u_dut.u_program.seg_bits_r & ~u_dut.u_program.seg_mask_r) == '0));
+
+    retry_in_segment :
+    assert property (@(posedge i_clk)
+      !check || !(u_dut.state_r inside {5'd21, 5'd22}) || (
+        u_dut.u_program.seg_valid_r && retry_addr >= seg_first && retry_addr < seg_end));
+
+    // The sequencer holds the address of a pulse until the next request
+    sequencer_address :
+    assert property (@(posedge i_clk)
+      !check || !pulse_held ||
+        (20'(fuse_addr) >= session_first && 20'(fuse_addr) < session_end));
   end
 
   // ---------------------------------------------------------------------------
