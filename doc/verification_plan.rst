@@ -618,14 +618,19 @@ fixed-seed subset of it in ``make test``.
 15 Formal proofs and mutants
 ============================
 
-``make formal`` proves four properties of the block at small sizes, each a
-full proof by k-induction: two chained parsers at BUS_WIDTH 8 agree on every
-word's meaning one cycle apart under any stream, gaps, failing headers and
-resets (sr_framing); a scan node shifts exactly once per frame and never
-outside a SCAN payload (sr_scan_shift); the repair chain follows the repair
-chain node exactly while access is held and no strobe reaches it otherwise
-(sr_chain_owner); and pulses come only with the program enable and inside a
-PROGRAM (sr_program_pulse). The pulse addresses and the autoload time bound
-are not in the proof set. The mutant table of the block has 30 rows drawn
-by shuf over its units, half in control logic, and ``make mutants`` runs
-them with the engine's rows.
+``make formal`` proves six properties of the block at small sizes, each a full
+proof by k-induction: two chained parsers at BUS_WIDTH 8 agree on every word's
+meaning one cycle apart under any stream, gaps, failing headers and resets
+(sr_framing); a scan node shifts exactly once per frame and never outside a
+SCAN payload (sr_scan_shift); the repair chain follows the repair chain node
+exactly while access is held and no strobe reaches it otherwise
+(sr_chain_owner); pulses come only with the program enable and inside a
+PROGRAM (sr_program_pulse); the fuse stream is off and no stream read is open
+while no LOAD or PROGRAM pass runs and in the last cycle of one
+(sr_stream_idle); and every pulse request and pin pulse lies at or above
+FUSE_END and below the session end fixed by the size pass, whatever image the
+chain returns in the later rotations (sr_pulse_address). The last two are also
+bound as assertions into every top-level test. The autoload time bound is not
+in the proof set. The mutant table of the block has 30 rows drawn by shuf over
+its units, half in control logic, and ``make mutants`` runs them with the
+engine's rows.
