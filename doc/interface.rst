@@ -1580,7 +1580,7 @@ rotates the chain three times, feeding its tail back to its head:
    FUSE_BITS - FUSE_END fuses (REFUSED_NO_ROOM).
 2. The program pass raises the program enable and gives one pulse to every
    fuse that holds a 1, header first, then payload, then CRC, in address
-   order. The chain is stalled while a pulse runs.
+   order. The chain rotates on while the pulses run.
 3. The verify pass reads the session back at margin and compares every fuse.
    A fuse that reads 0 where the session has a 1 gets another pulse and is
    read again, up to MAX_PULSES pulses in all. A fuse still 0 ends the
@@ -1605,9 +1605,11 @@ rotation gives it.
 
 At the end the program enable falls and FUSE_END moves past the session
 whether or not it passed, because its fuses can no longer be used. This
-holds from the first pulse on, also for BUSY_TIMEOUT. The
-session is not applied to the chain, because the update stages already hold
-it. A rotation that a failure cuts short is completed, so a sound chain holds
+holds for every PROGRAM that passes the size pass, also for BUSY_TIMEOUT
+before the first pulse. A watchdog expiry in the cycle of a failing compare
+or of IMAGE_CHANGED gives BUSY_TIMEOUT, and FAIL_ADDR then holds the fuse of
+that failure. The session is not applied to the chain, because the update
+stages already hold it. A rotation that a failure cuts short is completed, so a sound chain holds
 the captured image when the command ends.
 
 20.3 Other commands

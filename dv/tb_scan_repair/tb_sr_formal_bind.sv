@@ -161,8 +161,10 @@ module tb_sr_formal_bind
 
   assign limit = (105 * (CHAIN_BITS * clears + reads * (T_FUSE_ACC + 1))) / 100 + 64 + busy_cycles;
 
+  // Checked when the autoload ends, because the apply passes that the bound
+  // grants come after the check pass
   a_autoload_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) loading |-> cycles <= limit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) loading && i_repair_valid |-> cycles <= limit)
   else $error("tb_sr_formal_bind: autoload ran %0d cycles, over its bound of %0d", cycles, limit);
 
 endmodule
