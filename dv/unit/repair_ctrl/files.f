@@ -15,3 +15,4 @@ dv/unit/repair_ctrl/tb_repair_codec.sv
 dv/unit/repair_ctrl/tb_repair_ctrl.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_full.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_fast.sv
+dv/unit/repair_ctrl/tb_repair_ctrl_medium.sv

@@ -648,6 +648,83 @@ module tb_repair_ctrl #(
     load_check("LOAD of the dense list");
   endtask
 
+  task automatic place_repeated(input bits_q fuses, inout int start, input int room = FUSE_BITS);
+    while (start + fuses.size() <= room) begin
+      place(fuses, start);
+      start += fuses.size();
+    end
+  endtask
+
+  // The longest payload that fits from start and leaves 8 fuses over a token
+  function automatic int odd_length(input int start);
+    int length;
+    length = FUSE_BITS - start - 48;
+    while (length >= 0 && length % 9 != 8) length--;
+    return length;
+  endfunction
+
+  // Session shapes that cost the check pass the most cycles for the fuses
+  // they hold, most of them repeated over the whole array
+  task automatic test_check_pass();
+    bits_q shortest;
+    bits_q busiest;
+    bits_q image;
+    int    start;
+    int    last;
+
+    // A zero image in the fewest tokens, and the encoder's most tokens: a
+    // one-zero run ahead of every 8-bit literal
+    shortest = session(zero_image());
+    for (int i = 0; i < CHAIN_BITS; i++) image.push_back(i % 9 != 0);
+    busiest = session(image);
+
+    efuse.clear_all();
+    start = 0;
+    place_repeated(shortest, start);
+    autoload_check("shortest sessions");
+
+    last = start - shortest.size();
+    efuse.preload(last + 33, ~efuse.fuse_value(last + 33, 1'b0, 1'b0));
+    autoload_check("shortest sessions, newest spoilt");
+
+    efuse.clear_all();
+    start = 0;
+    place_repeated(busiest, start);
+    place_repeated(shortest, start);
+    autoload_check("busiest sessions, then shortest");
+
+    efuse.clear_all();
+    start = 0;
+    place_repeated(busiest, start);
+    if (odd_length(start) >= 0) place(filler_session(odd_length(start)), start);
+    autoload_check("busiest session, then a failing one");
+
+    efuse.clear_all();
+    place(filler_session(odd_length(0)), 0);
+    autoload_check("one long failing session");
+
+    efuse.clear_all();
+    start = 0;
+    place_repeated(filler_session(8), start);
+    autoload_check("8-fuse failing sessions", 1'b1);
+
+    efuse.clear_all();
+    start = 0;
+    place_repeated(filler_session(8), start, FUSE_BITS - shortest.size());
+    place(shortest, start);
+    autoload_check("8-fuse failing sessions, newest passing", 1'b1);
+
+    efuse.clear_all();
+    start = 0;
+    place_repeated(filler_session(10), start);
+    autoload_check("10-fuse failing sessions");
+
+    efuse.clear_all();
+    place(shortest, 0);
+    place(filler_session(odd_length(shortest.size())), shortest.size());
+    autoload_check("shortest session, then a long failing one");
+  endtask
+
   task automatic test_moved_spare();
     bits_q        first;
     bits_q        second;
@@ -1263,6 +1340,7 @@ module tb_repair_ctrl #(
       "autoload_sessions": test_autoload_sessions();
       "moved_spare":       test_moved_spare();
       "dense_list":        test_dense_list();
+      "check_pass":        test_check_pass();
       "autoload_random":   test_autoload_random();
       "fallback":          test_fallback();
       "list_full":         test_list_full();
