@@ -16,3 +16,4 @@ dv/unit/repair_ctrl/tb_repair_ctrl.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_full.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_fast.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_medium.sv
+dv/unit/repair_ctrl/tb_repair_ctrl_watchdog.sv
