@@ -321,17 +321,22 @@ T_FUSE_ACC + 1 cycles.
 9.2 Passes
 ----------
 
-The check pass takes one token a cycle from the window and only counts its
-image bits, and it takes the session header and the CRC in one cycle each,
-with the CRC-16 advanced over the whole token. The apply pass decodes a
-token into bits and shifts one bit a cycle into the chain. The encoder turns
-chain bits into tokens one bit a cycle with back-pressure, and in a session
-it also gives the fuses to blow in address order as segments of up to 32
-fuses with the address of the first, so a run of zero fuses costs no cycle
-per fuse. PROGRAM rotates the chain three times from the tail back to the
-head. The program pass stalls the rotation while a pulse runs, and the
-verify pass reads each word of the session at margin and pulses a fuse
-again until it reads 1 or MAX_PULSES is reached.
+The check pass takes the session header in one cycle, then two tokens a cycle
+while 18 payload fuses are left and in the window, and one otherwise. It only
+counts their image bits and advances the CRC-16 over the whole tokens. The
+CRC takes one more cycle. A payload length that is not a multiple of 9 fails,
+so its last fuses leave unchecked with the CRC in that cycle. A session of n
+tokens thus costs 2 + ceil(n / 2) cycles, which is at least 18 fuses a cycle
+for any n. Reads give at most 16 (T_FUSE_ACC 1), so the pass waits for reads
+at every access time. The apply pass decodes a token into bits and shifts one
+bit a cycle into the chain. The encoder turns chain bits into tokens one bit
+a cycle with back-pressure, and in a session it also gives the fuses to blow
+in address order as segments of up to 32 fuses with the address of the first,
+so a run of zero fuses costs no cycle per fuse. PROGRAM rotates the chain
+three times from the tail back to the head. The program pass stalls the
+rotation while a pulse runs, and the verify pass reads each word of the
+session at margin and pulses a fuse again until it reads 1 or MAX_PULSES is
+reached.
 
 9.3 Chain ownership
 -------------------

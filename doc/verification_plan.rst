@@ -602,15 +602,20 @@ the framing, each review row of the plan (design review, section 6), every
 command result and refusal, commands during commands and during the
 autoload, both resets during commands, pulses and each autoload pass, and a
 full SRAM repair flow from injected faults to the autoload after a reset.
+The unit testbench of the repair controller also fills the array with the
+session shapes that cost the check pass most for their fuses (shortest
+passing sessions, sessions of the most tokens the encoder gives, long and
+8-fuse failing sessions, each with and without a passing newest session) at
+full size with T_FUSE_ACC 1, 2 and 4 (repair_ctrl_*check_pass).
 
 14 Targets
 ==========
 
 The targets of the block are measured in ``make test`` and printed as
 ``TARGET`` lines: bus throughput and latency and shifts per frame
-(sr_net_targets_*), autoload time (sr_rep_autoload_time*,
-repair_ctrl_*_list) and PROGRAM time at one pulse, many pulses, a dense image
-and the reset pulse width (sr_rep_program_time*, repair_ctrl_*program).
+(sr_net_targets_*), autoload time (sr_rep_autoload_time*, repair_ctrl_*_list,
+repair_ctrl_*check_pass) and PROGRAM time at one pulse, many pulses, a dense
+image and the reset pulse width (sr_rep_program_time*, repair_ctrl_*program).
 ``make campaign`` runs the repair campaign of 1,000 single faults in six
 classes and prints its misses by class, and sr_rep_campaign_small runs a
 fixed-seed subset of it in ``make test``.

@@ -167,6 +167,7 @@ module zmb_repair_ctrl
   // Decoder
   logic                          dec_start;
   logic                          dec_token_valid;
+  logic                          dec_token_pair;
   logic                          dec_token_ready;
   logic                          dec_bit_valid;
   logic                          dec_bit;
@@ -294,6 +295,7 @@ module zmb_repair_ctrl
       .o_consume        (load_consume),
       .o_dec_start      (dec_start),
       .o_dec_token_valid(dec_token_valid),
+      .o_dec_token_pair (dec_token_pair),
       .o_applying       (applying),
       .i_dec_token_ready(dec_token_ready),
       .i_dec_bit_valid  (dec_bit_valid),
@@ -370,6 +372,8 @@ module zmb_repair_ctrl
       .i_count_only    (!applying),
       .i_token_valid   (dec_token_valid),
       .i_token         (window[TOKEN_W-1:0]),
+      .i_token_pair    (dec_token_pair),
+      .i_token_next    (window[2*TOKEN_W-1:TOKEN_W]),
       .i_restart       (restart),
       .i_restart_addr  (restart_addr),
       .i_restart_last  (restart_last),

@@ -33,6 +33,8 @@ module zmb_repair_decoder
     input  logic                         i_count_only,
     input  logic                         i_token_valid,
     input  logic       [    TOKEN_W-1:0] i_token,
+    input  logic                         i_token_pair,
+    input  logic       [    TOKEN_W-1:0] i_token_next,
     output logic                         o_token_ready,
     output logic                         o_bit_valid,
     output logic                         o_bit,
@@ -184,6 +186,11 @@ module zmb_repair_decoder
   count_t                     count_next;
   logic                       take;
   logic                       emit;
+  logic                       next_kind;
+  logic   [TOKEN_VALUE_W-1:0] next_value;
+  count_t                     next_left;
+  count_t                     next_bits;
+  count_t                     pair_next;
 
   assign kind       = i_token[0];
   assign value      = i_token[TOKEN_W-1:1];
@@ -198,6 +205,23 @@ module zmb_repair_decoder
       token_bits = image_left;
     end else begin
       token_bits = count_t'(TOKEN_VALUE_W);
+    end
+  end
+
+  // The count-only pass may take a second token in the same cycle, counted
+  // from where the first one ends
+  assign next_kind  = i_token_next[0];
+  assign next_value = i_token_next[TOKEN_W-1:1];
+  assign next_left  = CHAIN_COUNT - count_next;
+  assign pair_next  = count_next + next_bits;
+
+  always_comb begin
+    if (next_kind == TOKEN_RUN) begin
+      next_bits = count_t'(next_value) + count_t'(1);
+    end else if (next_left < count_t'(TOKEN_VALUE_W)) begin
+      next_bits = next_left;
+    end else begin
+      next_bits = count_t'(TOKEN_VALUE_W);
     end
   end
 
@@ -220,6 +244,9 @@ module zmb_repair_decoder
       if ((count_r == CHAIN_COUNT) || (count_next > CHAIN_COUNT)) begin
         error_nxt = 1'b1;
         left_nxt  = '0;
+      end else if (i_token_pair) begin
+        if ((count_next == CHAIN_COUNT) || (pair_next > CHAIN_COUNT)) error_nxt = 1'b1;
+        else count_nxt = pair_next;
       end else begin
         count_nxt = count_next;
         if (!i_count_only) begin
@@ -276,5 +303,9 @@ module zmb_repair_decoder
 
   a_no_bits_after_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r |-> !o_bit_valid);
+
+  a_pair_when_counting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_token_pair |-> i_count_only && i_token_valid);
 
 endmodule

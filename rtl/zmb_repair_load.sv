@@ -29,6 +29,7 @@ module zmb_repair_load
     output repair_fill_t             o_consume,
     output logic                     o_dec_start,
     output logic                     o_dec_token_valid,
+    output logic                     o_dec_token_pair,
     output logic                     o_applying,
     input  logic                     i_dec_token_ready,
     input  logic                     i_dec_bit_valid,
@@ -116,8 +117,6 @@ module zmb_repair_load
   span_t          remaining_nxt;
   logic    [15:0] crc_r;
   logic    [15:0] crc_nxt;
-  logic           odd_length_r;
-  logic           odd_length_nxt;
   logic           found_r;
   logic           found_nxt;
   logic           failed_after_r;
@@ -135,22 +134,28 @@ module zmb_repair_load
   // Sequence
   // ---------------------------------------------------------------------------
   logic           chk_token;
+  logic           chk_pair;
   logic           apply_token;
   span_t          header_length;
   span_t          window_length;
   logic    [15:0] session_crc;
+  fill_t          tail_fuses;
 
   assign header_length = span_t'(header_r[23:8]);
   assign window_length = span_t'(i_window[23:8]);
   assign session_crc = repair_crc_feed(crc_r, {16'b0, i_window[15:0]}, 16);
+  assign tail_fuses = fill_t'(remaining_r) + fill_t'(SESSION_CRC_W);
 
   assign chk_token   = (state_r == S_CHK_PAYLOAD) && (remaining_r >= span_t'(TOKEN_W))
       && (i_fill >= fill_t'(TOKEN_W));
+  assign chk_pair = chk_token && (remaining_r >= span_t'(2 * TOKEN_W))
+      && (i_fill >= fill_t'(2 * TOKEN_W));
   assign apply_token = (state_r == S_APPLY_PAYLOAD) && (remaining_r >= span_t'(TOKEN_W))
       && (i_fill >= fill_t'(TOKEN_W)) && !i_dec_error;
 
   assign o_applying = (state_r == S_APPLY_PAYLOAD);
   assign o_dec_token_valid = chk_token || apply_token;
+  assign o_dec_token_pair = chk_pair;
 
   always_comb begin
     state_nxt        = state_r;
@@ -160,7 +165,6 @@ module zmb_repair_load
     header_nxt       = header_r;
     remaining_nxt    = remaining_r;
     crc_nxt          = crc_r;
-    odd_length_nxt   = odd_length_r;
     found_nxt        = found_r;
     failed_after_nxt = failed_after_r;
     last_start_nxt   = last_start_r;
@@ -210,8 +214,6 @@ module zmb_repair_load
         end
       end
 
-      // The header is checked as it leaves the window, and a session's CRC
-      // with it, so a session costs one cycle more than its tokens
       S_CHK_HEADER: begin
         if (cursor_r + span_t'(SESSION_HEADER_W) > FUSE_SPAN) begin
           o_list_full   = 1'b1;
@@ -235,24 +237,28 @@ module zmb_repair_load
             crc_nxt        = repair_crc_feed(SESSION_CRC_INIT, i_window, 32);
             remaining_nxt  = window_length;
             next_start_nxt = cursor_r + FRAME_SPAN + window_length;
-            odd_length_nxt = 1'b0;
             o_dec_start    = 1'b1;
             state_nxt      = S_CHK_PAYLOAD;
           end
         end
       end
 
-      // Tokens at one a cycle, and a length that is not a multiple of 9 is
-      // stepped through a fuse a cycle only to reach its CRC
+      // Tokens go two a cycle so that the pass keeps up with reads at
+      // T_FUSE_ACC 1. A length that is not a multiple of 9 fails anyway, so
+      // its last fuses leave with the CRC unchecked.
       S_CHK_PAYLOAD: begin
-        if (chk_token) begin
+        if (chk_pair) begin
+          o_consume     = fill_t'(2 * TOKEN_W);
+          crc_nxt       = repair_crc_feed(crc_r, {14'b0, i_window[2*TOKEN_W-1:0]}, 2 * TOKEN_W);
+          remaining_nxt = remaining_r - span_t'(2 * TOKEN_W);
+        end else if (chk_token) begin
           o_consume     = fill_t'(TOKEN_W);
           crc_nxt       = repair_crc_feed(crc_r, {23'b0, i_window[TOKEN_W-1:0]}, TOKEN_W);
           remaining_nxt = remaining_r - span_t'(TOKEN_W);
         end else if (remaining_r == '0) begin
           if (i_fill >= fill_t'(SESSION_CRC_W)) begin
             o_consume = fill_t'(SESSION_CRC_W);
-            if ((session_crc == '0) && i_dec_complete && !odd_length_r) begin
+            if ((session_crc == '0) && i_dec_complete) begin
               found_nxt        = 1'b1;
               failed_after_nxt = 1'b0;
               last_start_nxt   = cursor_r;
@@ -265,11 +271,12 @@ module zmb_repair_load
             cursor_nxt = next_start_r;
             state_nxt  = S_CHK_HEADER;
           end
-        end else if ((remaining_r < span_t'(TOKEN_W)) && (i_fill != '0)) begin
-          o_consume      = fill_t'(1);
-          crc_nxt        = repair_crc_feed(crc_r, {31'b0, i_window[0]}, 1);
-          remaining_nxt  = remaining_r - 1'b1;
-          odd_length_nxt = 1'b1;
+        end else if ((remaining_r < span_t'(TOKEN_W)) && (i_fill >= tail_fuses)) begin
+          o_consume = tail_fuses;
+          if (found_r) failed_after_nxt = 1'b1;
+          o_failed_add = 1'b1;
+          cursor_nxt   = next_start_r;
+          state_nxt    = S_CHK_HEADER;
         end
       end
 
@@ -413,7 +420,6 @@ module zmb_repair_load
       header_r       <= '0;
       remaining_r    <= '0;
       crc_r          <= '0;
-      odd_length_r   <= 1'b0;
       found_r        <= 1'b0;
       failed_after_r <= 1'b0;
       last_start_r   <= '0;
@@ -428,7 +434,6 @@ module zmb_repair_load
       header_r       <= header_nxt;
       remaining_r    <= remaining_nxt;
       crc_r          <= crc_nxt;
-      odd_length_r   <= odd_length_nxt;
       found_r        <= found_nxt;
       failed_after_r <= failed_after_nxt;
       last_start_r   <= last_start_nxt;

@@ -63,6 +63,8 @@ module repair_codec_bench #(
   logic               dec_count_only = 1'b0;
   logic               dec_token_valid = 1'b0;
   logic [TOKEN_W-1:0] dec_token = '0;
+  logic               dec_token_pair = 1'b0;
+  logic [TOKEN_W-1:0] dec_token_next = '0;
   logic               dec_token_ready;
   logic               dec_bit_valid;
   logic               dec_bit;
@@ -119,6 +121,8 @@ module repair_codec_bench #(
       .i_count_only    (dec_count_only),
       .i_token_valid   (dec_token_valid),
       .i_token         (dec_token),
+      .i_token_pair    (dec_token_pair),
+      .i_token_next    (dec_token_next),
       .o_token_ready   (dec_token_ready),
       .o_bit_valid     (dec_bit_valid),
       .o_bit           (dec_bit),
@@ -243,11 +247,15 @@ module repair_codec_bench #(
     @(negedge clk);
     dec_start = 1'b0;
     forever begin
+      // The count-only pass takes two tokens in about half the cycles
       dec_token_valid = (index < tokens.size()) && ($urandom_range(99) < valid_percent);
-      dec_token       = (index < tokens.size()) ? TOKEN_W'(tokens[index]) : '0;
+      dec_token = (index < tokens.size()) ? TOKEN_W'(tokens[index]) : '0;
+      dec_token_pair  = dec_token_valid && count_only && (index + 1 < tokens.size())
+          && ($urandom_range(1) == 1);
+      dec_token_next = dec_token_pair ? TOKEN_W'(tokens[index+1]) : '0;
       @(posedge clk);
       if (dec_bit_valid) seen.push_back(dec_bit);
-      if (dec_token_valid && dec_token_ready && !dec_error) index++;
+      if (dec_token_valid && dec_token_ready && !dec_error) index += dec_token_pair ? 2 : 1;
       @(negedge clk);
       cycles++;
       if (dec_error) break;
@@ -258,6 +266,7 @@ module repair_codec_bench #(
       end
     end
     dec_token_valid = 1'b0;
+    dec_token_pair = 1'b0;
     seen_ok = dec_complete && !dec_error;
     checks++;
     if (seen_ok != expected_ok) begin

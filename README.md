@@ -171,7 +171,6 @@ The items of the scan and repair block follow the engine's.
 | Coverage exclusions | The exclusion check of `make coverage` runs only the unit testbenches of the units that hold exclusions, so a pragma whose item only another testbench reaches goes unnoticed. |
 | PROGRAM time at the shortest pulses | With 450 pulses of 6 cycles PROGRAM takes 7,451 cycles against a bound of 7,393, because each pulse costs one cycle beyond its width and recovery. Longer pulses meet the bound. |
 | Mutant survivors S02, S04, S14, S19 | Four rows of the scan and repair table survive their tests, and none is waived or proved equivalent yet. |
-| Autoload at T_FUSE_ACC 1 or 2 | The check pass takes one token a cycle, so a short chain with many small sessions could miss the autoload bound. Not measured. |
 | Pulse address of a defective chain | Nothing in the program pass stops a pulse past the sized session if the chain returns a different image between rotations. An assertion checks it in simulation. |
 
 ## Scan and repair block
@@ -224,7 +223,7 @@ five cores, four SRAMs of 27 bits, 256 or 1,024 fuses) unless stated:
 |---|---|---|---|
 | Bus throughput and latency | one word a cycle, one cycle per node | 1.000 words a cycle, N_CORES + 2 cycles, at every width | `make test` (sr_net_targets_*) |
 | Shifts per frame | exactly one per enabled node | exactly one in every frame of every test top | `make test` (sr_net_targets_*) |
-| Autoload time | 1.05 x (CHAIN_BITS x apply passes + fuse words read x (T_FUSE_ACC + 1)) + 64 | 143 of 209 cycles, 509 of 641 at 1,024 fuses, 1,213 of 1,328 at full size | `make test` (sr_rep_autoload_time*, repair_ctrl_full_dense_list) |
+| Autoload time | 1.05 x (CHAIN_BITS x apply passes + fuse words read x (T_FUSE_ACC + 1)) + 64 | 143 of 209 cycles, 509 of 641 at 1,024 fuses, 1,212 of 1,328 at full size, 1,011 of 1,112 at full size with T_FUSE_ACC 1 | `make test` (sr_rep_autoload_time*, repair_ctrl_*dense_list, repair_ctrl_*check_pass) |
 | PROGRAM time | 1.05 x (pulses x (PULSE_WIDTH + recovery) + PROG_SETUP + 3 x CHAIN_BITS + fuse words read x (T_FUSE_ACC + 1)) + 64 | met at one pulse, with a dense image, at the reset pulse width and at full size. Missed with 450 pulses of 6 cycles: 7,451 of 7,393 cycles (known issue) | `make test` (sr_rep_program_time*, repair_ctrl_full_program) |
 | Repair campaign, 1,000 single faults | no wrong repair reported as good | 0 missed: 490 repaired, 510 ended in an error status | `make campaign` (campaign-repair) |
 | Protocol model of the framing | no error within five minutes | 150,212 states in 34 s, no error | `make model` |
