@@ -316,7 +316,9 @@ it. A word is asked for only when the window will have room for it on
 arrival, and the reader never asks past the last word of a pass, so a fuse
 address never wraps. The fuse sequencer accepts a new request in the cycle
 of the last one's done, so back-to-back reads run at one word every
-T_FUSE_ACC + 1 cycles.
+T_FUSE_ACC + 1 cycles. An arriving word is placed above the fill before the
+cycle's consume, and the window then shifts once, so the consume, which the
+passes decide late in the cycle, drives a single shifter.
 
 9.2 Passes
 ----------

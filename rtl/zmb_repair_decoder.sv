@@ -61,6 +61,12 @@ module zmb_repair_decoder
   // always the next fuse in address order. A word is asked for only when the
   // window will have room for it on arrival, and never in the cycle of a
   // timeout, which ends the pass.
+  //
+  // A word lands above the fill before this cycle's consume, so the late
+  // consume drives a single shifter. The read data is merged while a read is
+  // in flight without waiting for done, which fuse busy reaches through the
+  // end of a pulse recovery. This relies on the sequencer holding the data at
+  // zero outside the done cycle of a good read.
   localparam int WINDOW_W = 3 * FUSE_WORD_W;
 
   typedef logic [FILL_W-1:0] fill_t;
@@ -93,6 +99,7 @@ module zmb_repair_decoder
   logic                      arrive;
   logic       [        31:0] arrive_bits;
   fill_t                     arrive_count;
+  logic       [WINDOW_W-1:0] landed;
 
   assign o_read_valid = i_stream_on && !ended_r && !(i_done && i_timeout)
       && (fill_r <= (inflight_r ? ROOM_TWO : ROOM_ONE));
@@ -102,10 +109,12 @@ module zmb_repair_decoder
   assign arrive = i_done && inflight_r && !i_timeout;
   assign arrive_bits = first_r ? (i_rdata >> skip_r) : i_rdata;
   assign arrive_count = first_r ? fill_t'(FUSE_WORD_W) - fill_t'(skip_r) : fill_t'(FUSE_WORD_W);
+  assign landed = window_r | ({{(WINDOW_W - FUSE_WORD_W) {1'b0}}, inflight_r ? arrive_bits : '0}
+      << fill_r);
 
   always_comb begin
-    window_nxt   = window_r >> i_consume;
-    fill_nxt     = fill_r - i_consume;
+    window_nxt   = landed >> i_consume;
+    fill_nxt     = fill_r;
     inflight_nxt = (inflight_r && !i_done) || accepted;
     word_nxt     = word_r;
     last_nxt     = last_r;
@@ -115,10 +124,10 @@ module zmb_repair_decoder
     ended_nxt    = ended_r;
 
     if (arrive) begin
-      window_nxt = window_nxt | ({{(WINDOW_W - FUSE_WORD_W) {1'b0}}, arrive_bits} << fill_nxt);
-      fill_nxt   = fill_nxt + arrive_count;
-      first_nxt  = 1'b0;
+      fill_nxt  = fill_r + arrive_count;
+      first_nxt = 1'b0;
     end
+    fill_nxt = fill_nxt - i_consume;
 
     if (accepted) begin
       if (word_r == last_r) ended_nxt = 1'b1;
@@ -288,6 +297,12 @@ module zmb_repair_decoder
   // ---------------------------------------------------------------------------
   a_window_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= WINDOW_FILL);
+
+  a_arrive_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive |-> fill_r <= ROOM_ONE);
+
+  a_data_only_on_arrival :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r && !arrive |-> i_rdata == '0);
 
   a_consume_within_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_consume <= fill_r);
