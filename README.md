@@ -227,7 +227,7 @@ five cores, four SRAMs of 27 bits, 256 or 1,024 fuses) unless stated:
 | PROGRAM time | 1.05 x (pulses x (PULSE_WIDTH + recovery) + PROG_SETUP + 3 x CHAIN_BITS + fuse words read x (T_FUSE_ACC + 1)) + 64 | met at one pulse, with a dense image, at the reset pulse width and at full size. Missed with 450 pulses of 6 cycles: 7,451 of 7,393 cycles (known issue) | `make test` (sr_rep_program_time*, repair_ctrl_full_program) |
 | Repair campaign, 1,000 single faults | no wrong repair reported as good | 0 missed: 490 repaired, 510 ended in an error status | `make campaign` (campaign-repair) |
 | Protocol model of the framing | no error within five minutes | 150,212 states in 34 s, no error | `make model` |
-| Clock, full-size build | 64 MHz, slow corner | +0.703 ns worst setup slack (+1.330 ns by the layout estimate), 22,765 cells, 3,824 flops, 359,403 um2 | `make synth` (synth-scan_repair) |
+| Clock, full-size build | 64 MHz, slow corner | +1.330 ns worst setup slack (+0.230 ns by the layout estimate), 23,169 cells, 3,841 flops, 363,630 um2 | `make synth` (synth-scan_repair) |
 
 The full-size build (BUS_WIDTH 16, four cores of 16 chains, 32 SRAMs of 27
 bits, 2,048 fuses) is synthesized by `make synth`. The checks that run on
