@@ -33,6 +33,8 @@ module zmb_repair_decoder
     input  logic                         i_count_only,
     input  logic                         i_token_valid,
     input  logic       [    TOKEN_W-1:0] i_token,
+    input  logic                         i_token_pair,
+    input  logic       [    TOKEN_W-1:0] i_token_next,
     output logic                         o_token_ready,
     output logic                         o_bit_valid,
     output logic                         o_bit,
@@ -59,6 +61,12 @@ module zmb_repair_decoder
   // always the next fuse in address order. A word is asked for only when the
   // window will have room for it on arrival, and never in the cycle of a
   // timeout, which ends the pass.
+  //
+  // A word lands above the fill before this cycle's consume, so the late
+  // consume drives a single shifter. The read data is merged while a read is
+  // in flight without waiting for done, which fuse busy reaches through the
+  // end of a pulse recovery. This relies on the sequencer holding the data at
+  // zero outside the done cycle of a good read.
   localparam int WINDOW_W = 3 * FUSE_WORD_W;
 
   typedef logic [FILL_W-1:0] fill_t;
@@ -91,6 +99,7 @@ module zmb_repair_decoder
   logic                      arrive;
   logic       [        31:0] arrive_bits;
   fill_t                     arrive_count;
+  logic       [WINDOW_W-1:0] landed;
 
   assign o_read_valid = i_stream_on && !ended_r && !(i_done && i_timeout)
       && (fill_r <= (inflight_r ? ROOM_TWO : ROOM_ONE));
@@ -100,10 +109,12 @@ module zmb_repair_decoder
   assign arrive = i_done && inflight_r && !i_timeout;
   assign arrive_bits = first_r ? (i_rdata >> skip_r) : i_rdata;
   assign arrive_count = first_r ? fill_t'(FUSE_WORD_W) - fill_t'(skip_r) : fill_t'(FUSE_WORD_W);
+  assign landed = window_r | ({{(WINDOW_W - FUSE_WORD_W) {1'b0}}, inflight_r ? arrive_bits : '0}
+      << fill_r);
 
   always_comb begin
-    window_nxt   = window_r >> i_consume;
-    fill_nxt     = fill_r - i_consume;
+    window_nxt   = landed >> i_consume;
+    fill_nxt     = fill_r;
     inflight_nxt = (inflight_r && !i_done) || accepted;
     word_nxt     = word_r;
     last_nxt     = last_r;
@@ -113,10 +124,10 @@ module zmb_repair_decoder
     ended_nxt    = ended_r;
 
     if (arrive) begin
-      window_nxt = window_nxt | ({{(WINDOW_W - FUSE_WORD_W) {1'b0}}, arrive_bits} << fill_nxt);
-      fill_nxt   = fill_nxt + arrive_count;
-      first_nxt  = 1'b0;
+      fill_nxt  = fill_r + arrive_count;
+      first_nxt = 1'b0;
     end
+    fill_nxt = fill_nxt - i_consume;
 
     if (accepted) begin
       if (word_r == last_r) ended_nxt = 1'b1;
@@ -184,6 +195,11 @@ module zmb_repair_decoder
   count_t                     count_next;
   logic                       take;
   logic                       emit;
+  logic                       next_kind;
+  logic   [TOKEN_VALUE_W-1:0] next_value;
+  count_t                     next_left;
+  count_t                     next_bits;
+  count_t                     pair_next;
 
   assign kind       = i_token[0];
   assign value      = i_token[TOKEN_W-1:1];
@@ -198,6 +214,23 @@ module zmb_repair_decoder
       token_bits = image_left;
     end else begin
       token_bits = count_t'(TOKEN_VALUE_W);
+    end
+  end
+
+  // The count-only pass may take a second token in the same cycle, counted
+  // from where the first one ends
+  assign next_kind  = i_token_next[0];
+  assign next_value = i_token_next[TOKEN_W-1:1];
+  assign next_left  = CHAIN_COUNT - count_next;
+  assign pair_next  = count_next + next_bits;
+
+  always_comb begin
+    if (next_kind == TOKEN_RUN) begin
+      next_bits = count_t'(next_value) + count_t'(1);
+    end else if (next_left < count_t'(TOKEN_VALUE_W)) begin
+      next_bits = next_left;
+    end else begin
+      next_bits = count_t'(TOKEN_VALUE_W);
     end
   end
 
@@ -220,6 +253,9 @@ module zmb_repair_decoder
       if ((count_r == CHAIN_COUNT) || (count_next > CHAIN_COUNT)) begin
         error_nxt = 1'b1;
         left_nxt  = '0;
+      end else if (i_token_pair) begin
+        if ((count_next == CHAIN_COUNT) || (pair_next > CHAIN_COUNT)) error_nxt = 1'b1;
+        else count_nxt = pair_next;
       end else begin
         count_nxt = count_next;
         if (!i_count_only) begin
@@ -262,6 +298,12 @@ module zmb_repair_decoder
   a_window_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= WINDOW_FILL);
 
+  a_arrive_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive |-> fill_r <= ROOM_ONE);
+
+  a_data_only_on_arrival :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r && !arrive |-> i_rdata == '0);
+
   a_consume_within_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_consume <= fill_r);
 
@@ -276,5 +318,9 @@ module zmb_repair_decoder
 
   a_no_bits_after_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_r |-> !o_bit_valid);
+
+  a_pair_when_counting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_token_pair |-> i_count_only && i_token_valid);
 
 endmodule

@@ -15,4 +15,5 @@ dv/unit/repair_ctrl/tb_repair_codec.sv
 dv/unit/repair_ctrl/tb_repair_ctrl.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_full.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_fast.sv
+dv/unit/repair_ctrl/tb_repair_ctrl_medium.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_watchdog.sv
