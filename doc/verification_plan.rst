@@ -615,17 +615,17 @@ full size with T_FUSE_ACC 1, 2 and 4 (repair_ctrl_*check_pass).
 The targets of the block are measured in ``make test`` and printed as
 ``TARGET`` lines: bus throughput and latency and shifts per frame
 (sr_net_targets_*), autoload time (sr_rep_autoload_time*,
-sr_rep_autoload_bound_*, repair_ctrl_*_list, repair_ctrl_*check_pass) and PROGRAM
-time at one pulse,
-many pulses, a dense image and the reset pulse width (sr_rep_program_time*,
-repair_ctrl_*program). The autoload bound tests fill the array with the
-shortest sessions, with literal sessions, or with one session of as many
-tokens as fit. That session mixes literals with runs of a few zeros,
-which the encoder never writes but the decode rules accept. The tests run
-each layout with a passing newest session, with a newest session
-that fails its CRC, and with no passing session, most ending with fewer than
-32 fuses left, and add 16 random mixes. Each layout's bound is computed from
-the read strobes counted at the pins and the apply passes in STATUS.
+sr_rep_autoload_bound_*, repair_ctrl_*_list, repair_ctrl_*check_pass) and
+PROGRAM time at one pulse, many pulses, a dense image and the reset pulse
+width (sr_rep_program_time*, repair_ctrl_*program). The autoload bound tests
+fill the array with the shortest sessions, with literal sessions, or with
+one session of as many tokens as fit. That session mixes literals with runs
+of a few zeros, which the encoder never writes but the decode rules accept.
+The tests run each layout with a passing newest session, with a newest
+session that fails its CRC, and with no passing session, most ending with
+fewer than 32 fuses left, and add 16 random mixes. Each layout's bound is
+computed from the read strobes counted at the pins and the apply passes in
+STATUS.
 ``make campaign`` runs the repair campaign of 1,000 single faults in six
 classes and prints its misses by class, and sr_rep_campaign_small runs a
 fixed-seed subset of it in ``make test``.
