@@ -10,12 +10,19 @@ package tb_repair_model_pkg;
 
   typedef bit bit_list[$];
 
+  typedef enum int {
+    LINK_SOUND,
+    LINK_STUCK_0,
+    LINK_STUCK_1,
+    LINK_FLIP
+  } link_fault_e;
+
   localparam int SESSION_OVERHEAD = SESSION_HEADER_W + SESSION_CRC_W;
   localparam int WORD_FUSES       = FUSE_WORD_W;
 
   function automatic string result_name(int code);
     result_e result;
-    if (code < 0 || code > 13) return $sformatf("code_%0d", code);
+    if (code < 0 || code > int'(RES_IMAGE_CHANGED)) return $sformatf("code_%0d", code);
     result = result_e'(code);
     return result.name();
   endfunction
@@ -272,6 +279,7 @@ package tb_repair_model_pkg;
     int      words_read;
     int      pulsed[$];
     bit_list session;
+    int      rotations;
 
     function string describe();
       return $sformatf("%s fail_addr=%0d start=%0d end=%0d pulses=%0d fuses=%0d", result_name(result),
@@ -501,6 +509,7 @@ package tb_repair_model_pkg;
       outcome.fail_addr = fail_addr;
       outcome.result    = program_refusal();
       key_ok            = 1'b0;
+      if (link_kind != LINK_SOUND) return run_program_link_fault(outcome);
       if (outcome.result != int'(RES_NONE)) return outcome;
 
       outcome.session = codec.session(update_stage);
@@ -563,6 +572,161 @@ package tb_repair_model_pkg;
       key_ok     = saved_key;
       fuse_end   = saved_end;
       fail_addr  = saved_fail;
+      return outcome;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // PROGRAM with a faulty chain link
+    // -------------------------------------------------------------------------
+    // The link from repair register link_index into the one below it is stuck
+    // or inverts from rotation link_rotation on (1 size, 2 program, 3 verify).
+    link_fault_e link_kind     = LINK_SOUND;
+    int          link_index    = 1;
+    int          link_rotation = 2;
+
+    function void set_link_fault(link_fault_e kind, int index = 1, int rotation = 2);
+      link_kind     = kind;
+      link_index    = index;
+      link_rotation = rotation;
+    endfunction
+
+    // One rotation with the tail fed back to the head. Returns the bits in
+    // the order in which they leave the tail.
+    function bit_list rotate(ref bit_list chain, input bit faulty);
+      bit_list tail;
+      int      boundary;
+      boundary = link_index * repair_bits;
+      for (int k = 0; k < chain_bits; k++) begin
+        bit out;
+        bit crossing;
+        crossing = chain[boundary];
+        if (faulty) begin
+          case (link_kind)
+            LINK_STUCK_0: crossing = 1'b0;
+            LINK_STUCK_1: crossing = 1'b1;
+            LINK_FLIP:    crossing = !crossing;
+            default:      ;
+          endcase
+        end
+        out = chain.pop_front();
+        if (boundary > 0 && boundary < chain_bits) chain[boundary-1] = crossing;
+        chain.push_back(out);
+        tail.push_back(out);
+      end
+      return tail;
+    endfunction
+
+    function void rotation_images(output bit_list images[3]);
+      bit_list chain;
+      chain = update_stage;
+      for (int r = 0; r < 3; r++) begin
+        images[r] = rotate(chain, link_kind != LINK_SOUND && r + 1 >= link_rotation);
+      end
+    endfunction
+
+    // Fuses of one pass from the session start: the header of the size pass,
+    // then the pass's own tokens and CRC. The stream stops at a token that
+    // would start at or past the sized payload end, or at a CRC that would
+    // start before it, and stop is that offset (-1 for a whole session).
+    function bit_list pass_stream(bit_list image, int length, output int stop);
+      bit_list     bits;
+      bit_list     payload;
+      logic [15:0] crc;
+      payload = codec.encode(image);
+      bits    = codec.header(length);
+      stop    = -1;
+      for (int first = 0; first < payload.size(); first += TOKEN_W) begin
+        if (first >= length) begin
+          stop = SESSION_HEADER_W + first;
+          return bits;
+        end
+        for (int i = 0; i < TOKEN_W; i++) bits.push_back(payload[first+i]);
+      end
+      if (payload.size() < length) begin
+        stop = SESSION_HEADER_W + payload.size();
+        return bits;
+      end
+      crc = codec.crc_of(bits);
+      for (int i = SESSION_CRC_W - 1; i >= 0; i--) bits.push_back(crc[i]);
+      return bits;
+    endfunction
+
+    // Program and verify passes on the images that the faulty chain gives.
+    // Called by run_program after the refusals that come before the capture.
+    function program_outcome run_program_link_fault(program_outcome outcome);
+      bit_list images[3];
+      bit_list sized;
+      bit_list stream;
+      int      length;
+      int      stop;
+      int      limit;
+      if (!(outcome.result inside {int'(RES_NONE), int'(RES_REFUSED_EMPTY), int'(RES_REFUSED_NO_ROOM)})) begin
+        return outcome;
+      end
+
+      // Size pass
+      rotation_images(images);
+      outcome.rotations = 1;
+      sized             = codec.session(images[0]);
+      length            = sized.size() - SESSION_OVERHEAD;
+      if (codec.is_zero(images[0])) outcome.result = int'(RES_REFUSED_EMPTY);
+      else if (sized.size() > fuse_bits - fuse_end) outcome.result = int'(RES_REFUSED_NO_ROOM);
+      else outcome.result = int'(RES_OK);
+      if (outcome.result != int'(RES_OK)) return outcome;
+      outcome.session = sized;
+      limit           = max_pulses == 0 ? 1 : max_pulses;
+
+      // Program pass
+      outcome.rotations = 2;
+      stream            = pass_stream(images[1], length, stop);
+      foreach (stream[i]) begin
+        if (stream[i]) begin
+          fuses.pulse(fuse_end + i);
+          outcome.pulsed.push_back(fuse_end + i);
+        end
+      end
+      if (stop >= 0) begin
+        outcome.result    = int'(RES_IMAGE_CHANGED);
+        outcome.fail_addr = fuse_end + stop;
+      end else begin
+
+        // Verify pass, at most MAX_PULSES - 1 further pulses on any fuse
+        outcome.rotations = 3;
+        stream            = pass_stream(images[2], length, stop);
+        foreach (stream[i]) begin
+          int fuse;
+          int given;
+          fuse  = fuse_end + i;
+          given = 0;
+          if (stream[i]) begin
+            while (!fuses.read(fuse, 1'b1, 1'b0) && given < limit - 1) begin
+              fuses.pulse(fuse);
+              outcome.pulsed.push_back(fuse);
+              given++;
+            end
+            if (!fuses.read(fuse, 1'b1, 1'b0)) begin
+              outcome.result    = int'(RES_FUSE_NOT_BLOWN);
+              outcome.fail_addr = fuse;
+              break;
+            end
+          end else if (fuses.read(fuse, 1'b1, 1'b0)) begin
+            outcome.result    = int'(RES_FUSE_UNEXPECTED);
+            outcome.fail_addr = fuse;
+            break;
+          end
+        end
+        if (outcome.result == int'(RES_OK) && stop >= 0) begin
+          outcome.result    = int'(RES_IMAGE_CHANGED);
+          outcome.fail_addr = fuse_end + stop;
+        end
+        if (outcome.result == int'(RES_OK)) outcome.session = stream;
+      end
+
+      outcome.pulses     = outcome.pulsed.size();
+      outcome.words_read = words_between(fuse_end, fuse_end + outcome.session.size());
+      outcome.fuse_end   = fuse_end + outcome.session.size();
+      fuse_end           = outcome.fuse_end;
+      fail_addr          = outcome.fail_addr;
       return outcome;
     endfunction
 
