@@ -432,10 +432,12 @@ module tb_scan_repair_top #(
 
   `include "tb_sn_tests.svh"
   `include "tb_repair_tests.svh"
+  `include "tb_repair_chain_fault_tests.svh"
 
   initial begin
     wait (repair_start);
     run_repair_test(test_name, repair_known);
+    if (!repair_known) run_chain_fault_test(test_name, repair_known);
     repair_done = 1'b1;
   end
 
