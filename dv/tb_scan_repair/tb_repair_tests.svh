@@ -1828,7 +1828,7 @@
   // ===========================================================================
   // Repair campaign
   // ===========================================================================
-  localparam int REP_CLASSES = 6;
+  localparam int REP_CLASSES = 7;
 
   function automatic string rep_class_name(int kind);
     case (kind)
@@ -1837,7 +1837,8 @@
       2: return "weak";
       3: return "margin_weak";
       4: return "flaky";
-      default: return "sram_cells";
+      5: return "sram_cells";
+      default: return "chain_link";
     endcase
   endfunction
 
@@ -1902,7 +1903,7 @@
     pulses        = $urandom_range(10, 2);
     case (kind)
       0: fuse = rep_pick_fuse(session, 1'b0);
-      5: fuse = -1;
+      5, 6: fuse = -1;
       default: fuse = rep_pick_fuse(session, 1'b1);
     endcase
     if (fuse >= 0 && rep_model.fuse_end + fuse < REP_FUSE_BITS) begin
@@ -1924,7 +1925,8 @@
       rep_sram_all_pass(passed);
       rep_check(passed, $sformatf("fault %0d: SRAMs fail with the proposed repair", index));
     end
-    rep_program($sformatf("fault %0d", index), expected, cycles);
+    if (kind == 6) rep_link_campaign_program(index, expected);
+    else rep_program($sformatf("fault %0d", index), expected, cycles);
     if (after_program) efuse.inject(fuse, FLAKY, 0);
     rep_reset_and_load($sformatf("fault %0d autoload", index), outcome, cycles);
 
@@ -1978,7 +1980,7 @@
     int first;
     int count;
     first = 0;
-    count = 1000;
+    count = 1169;
     void'($value$plusargs("FIRST=%d", first));
     void'($value$plusargs("COUNT=%d", count));
     rep_test_campaign(first, count);
@@ -2017,7 +2019,7 @@
       "sr_rep_block_reset_autoload": rep_test_block_reset_autoload();
       "sr_rep_sram_flow":            rep_test_sram_flow();
       "sr_rep_autoload_time":        rep_test_autoload_time();
-      "sr_rep_campaign_small":       rep_test_campaign(0, 24);
+      "sr_rep_campaign_small":       rep_test_campaign(0, 28);
       "sr_rep_campaign":             rep_test_campaign_plusargs();
       default:                       known = 1'b0;
     endcase

@@ -11,7 +11,7 @@ import shlex
 import subprocess
 import sys
 
-CLASSES = ["pre_blown", "unblowable", "weak", "margin_weak", "flaky", "sram_cells"]
+CLASSES = ["pre_blown", "unblowable", "weak", "margin_weak", "flaky", "sram_cells", "chain_link"]
 FAULT_LINE = re.compile(r"^FAULT (\d+) (\w+) (repaired|error|miss): (.*)$", re.MULTILINE)
 FILE_LIST = "dv/tb_scan_repair/repair/files.f"
 TOP = "tb_scan_repair_f1024"
@@ -34,7 +34,7 @@ def run_shard(sim, root, log_dir, first, count):
 
 def main():
     parser = argparse.ArgumentParser(description="Run the fuse repair fault campaign.")
-    parser.add_argument("--faults", type=int, default=1000)
+    parser.add_argument("--faults", type=int, default=1169)
     parser.add_argument("--first", type=int, default=0, help="index of the first fault")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--log-dir", default="build/repair_campaign")
@@ -49,7 +49,7 @@ def main():
     log_dir = os.path.join(root, args.log_dir)
     os.makedirs(log_dir, exist_ok=True)
 
-    # Shards keep whole rounds of the six classes
+    # Shards keep whole rounds of the classes
     rounds = len(CLASSES)
     shard = max(rounds, -(-args.faults // max(1, args.jobs)))
     shard += (-shard) % rounds
