@@ -603,6 +603,38 @@ command result and refusal, commands during commands and during the
 autoload, both resets during commands, pulses and each autoload pass, and a
 full SRAM repair flow from injected faults to the autoload after a reset.
 
+A faulty repair chain is made by forcing one link between two repair
+registers stuck at 0, stuck at 1 or inverting, right after the last shift of
+the size or the program rotation of a PROGRAM (shifts are counted from the
+capture). The model rotates the captured image with the same fault and
+encodes the image of each pass against the payload length of the size pass.
+Each case is checked for its result, FAIL_ADDR, FUSE_END and the pulse count
+of every fuse, no fuse at or past the sized session's end may be pulsed, and
+the chain must have made whole rotations. A LOAD after the fault is released
+must skip the partial session, and a sound PROGRAM must follow it. The tests
+are listed below.
+
+========================= ====================================================
+Test                      Case
+========================= ====================================================
+sr_rep_link_stuck_past    Stuck at 1 from the program rotation over zeros, so
+                          the stream runs past the sized payload
+sr_rep_link_stuck_short   Stuck at 0 from the program rotation over repairs,
+                          so the CRC would start early
+sr_rep_link_flip_past     Inverting from the program rotation over zeros
+sr_rep_link_flip_short    Inverting from the program rotation over ones
+sr_rep_link_verify_stuck  Stuck from the verify rotation: a stream that ends
+                          short after two further pulses, the same with
+                          MAX_PULSES 0 and 1 (FUSE_NOT_BLOWN), a stuck value
+                          that changes nothing (OK) and one that keeps the
+                          payload length
+sr_rep_link_verify_flip   Inverting from the verify rotation, which fails its
+                          compare (FUSE_UNEXPECTED) before the length shows
+========================= ====================================================
+
+Each of the first four runs the fault at a link near the tail, in the middle
+and at the head of the chain of 12 repair registers.
+
 14 Targets
 ==========
 
@@ -611,9 +643,13 @@ The targets of the block are measured in ``make test`` and printed as
 (sr_net_targets_*), autoload time (sr_rep_autoload_time*,
 repair_ctrl_*_list) and PROGRAM time at one pulse, many pulses, a dense image
 and the reset pulse width (sr_rep_program_time*, repair_ctrl_*program).
-``make campaign`` runs the repair campaign of 1,000 single faults in six
-classes and prints its misses by class, and sr_rep_campaign_small runs a
-fixed-seed subset of it in ``make test``.
+``make campaign`` runs the repair campaign of 1,169 single faults, 167 in
+each of seven classes, and prints its misses by class. The classes are a
+pre-blown, unblowable, weak, margin-weak or flaky fuse in the new session,
+stuck SRAM cells that the tester's repair analysis must cover, and a repair
+chain link that is stuck or inverting from the program or the verify
+rotation and released after the PROGRAM. sr_rep_campaign_small runs a
+fixed-seed subset of four faults of each class in ``make test``.
 
 15 Formal proofs and mutants
 ============================
