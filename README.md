@@ -226,7 +226,7 @@ five cores, four SRAMs of 27 bits, 256 or 1,024 fuses) unless stated:
 | Shifts per frame | exactly one per enabled node | exactly one in every frame of every test top | `make test` (sr_net_targets_*) |
 | Autoload time | 1.05 x (CHAIN_BITS x apply passes + fuse words read x (T_FUSE_ACC + 1)) + 64 | 143 of 209 cycles, 509 of 641 at 1,024 fuses, 1,213 of 1,328 at full size | `make test` (sr_rep_autoload_time*, repair_ctrl_full_dense_list) |
 | PROGRAM time | 1.05 x (pulses x (PULSE_WIDTH + recovery) + PROG_SETUP + 3 x CHAIN_BITS + fuse words read x (T_FUSE_ACC + 1)) + 64 | met at one pulse, with a dense image, at the reset pulse width and at full size. Missed with 450 pulses of 6 cycles: 7,451 of 7,393 cycles (known issue) | `make test` (sr_rep_program_time*, repair_ctrl_full_program) |
-| Repair campaign, 1,000 single faults | no wrong repair reported as good | 0 missed: 490 repaired, 510 ended in an error status | `make campaign` (campaign-repair) |
+| Repair campaign, 1,169 single faults in seven classes (fuse faults, SRAM cells, chain links) | no wrong repair reported as good | 0 missed: 492 repaired, 677 ended in an error status (every one of the 167 chain link faults) | `make campaign` (campaign-repair) |
 | Protocol model of the framing | no error within five minutes | 150,212 states in 34 s, no error | `make model` |
 | Clock, full-size build | 64 MHz, slow corner | +0.703 ns worst setup slack (+1.330 ns by the layout estimate), 22,765 cells, 3,824 flops, 359,403 um2 | `make synth` (synth-scan_repair) |
 
