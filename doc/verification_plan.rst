@@ -626,8 +626,10 @@ sr_rep_link_flip_short    Inverting from the program rotation over ones
 sr_rep_link_verify_stuck  Stuck from the verify rotation: a stream that ends
                           short after two further pulses, the same with
                           MAX_PULSES 0 and 1 (FUSE_NOT_BLOWN), a stuck value
-                          that changes nothing (OK) and one that keeps the
-                          payload length
+                          that changes nothing (OK), and two that keep the
+                          payload length, one failing at the CRC and one
+                          whose CRC covers the blown fuses, so that an image
+                          the tester never loaded ends OK
 sr_rep_link_verify_flip   Inverting from the verify rotation, which fails its
                           compare (FUSE_UNEXPECTED) before the length shows
 ========================= ====================================================

@@ -404,6 +404,20 @@
     // Same payload length, other values and CRC
     link_case = rep_link_new(LINK_STUCK_1, head, 3, -1, 3);
     rep_link_round("stuck-1 over sparse literals", link_case, rep_link_sparse(head));
+
+    // Here the verify image's CRC also covers the blown fuses, so the verify
+    // pass blows the rest of its session and ends OK. The LOAD then applies
+    // SRAMs 10 and 11 all ones, which the tester never shifted in.
+    if (REP_N_SRAMS == 12 && REP_REPAIR_BITS == 27) begin
+      logic [26:0] words[3] = '{27'h7f80000, 27'h50351d1, 27'h230222f};
+      bit_list     image;
+      image = rep_model.zero_image();
+      for (int s = 0; s < 3; s++) begin
+        for (int b = 0; b < REP_REPAIR_BITS; b++) image[(9+s)*REP_REPAIR_BITS+b] = words[s][b];
+      end
+      link_case = rep_link_new(LINK_STUCK_1, 10, 3, int'(RES_OK), 3);
+      rep_link_round("stuck-1 that keeps length and CRC", link_case, image);
+    end
   endtask
 
   // An inverted bit never covers the fuses that its token blew, so the first
