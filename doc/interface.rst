@@ -1600,8 +1600,18 @@ segment and every later one get no pulse and no compare. The header and
 tokens ahead of it have had their pulses (program pass) or their compare
 and any further pulses (verify pass), and a failing compare among them ends
 the command first. So no fuse at or past the session's end is ever pulsed.
-An image that changes without changing L is programmed and verified as each
-rotation gives it.
+
+Each rotation also folds its image bits, in the order in which they leave
+the tail, into an image signature: a CRC-16 with the session CRC's
+polynomial and a register that starts at all ones. When the CRC segment of
+the program or verify pass is due, the signature of that pass's rotation is
+compared with the size pass's. A difference ends the command with
+IMAGE_CHANGED, and FAIL_ADDR holds the CRC's first fuse. The CRC then gets
+no pulse and no compare, so a session whose image changed in the program
+rotation has an unwritten CRC, and a change in the verify rotation leaves
+the CRC of the program rotation, which does not cover fuses blown by the
+verify pass's extra pulses. Either way the next autoload skips the session
+by its CRC. A change that keeps both L and the signature is not detected.
 
 At the end the program enable falls and FUSE_END moves past the session
 whether or not it passed, because its fuses can no longer be used. This
@@ -1715,8 +1725,8 @@ Code Name                  Meaning
 11   FUSE_UNEXPECTED       A fuse read 1 where the session has 0
 12   APPLY_FAILED          The apply pass failed twice
 13   BUSY_TIMEOUT          The fuse busy watchdog expired
-14   IMAGE_CHANGED         The chain gave a payload of another length than
-                           the size pass
+14   IMAGE_CHANGED         The chain gave another payload length or image
+                           signature than in the size pass
 ==== ===================== ===================================================
 
 20.5 Time bounds
