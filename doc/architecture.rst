@@ -335,10 +335,25 @@ bit a cycle into the chain. The encoder turns chain bits into tokens one bit
 a cycle with back-pressure, and in a session it also gives the fuses to blow
 in address order as segments of up to 32 fuses with the address of the first,
 so a run of zero fuses costs no cycle per fuse. PROGRAM rotates the chain
-three times from the tail back to the head. The program pass stalls the
-rotation while a pulse runs, and the verify pass reads each word of the
-session at margin and pulses a fuse again until it reads 1 or MAX_PULSES is
-reached.
+three times from the tail back to the head. The rotation runs on while the
+pulses run and stalls only while the encoder holds a token that no segment
+has taken. The verify pass reads each word of the session at margin and
+pulses a fuse again until it reads 1 or MAX_PULSES is reached.
+
+The program pass takes the next segment only when the last one has had its
+pulses asked for or its compare done, so every check made at segment take
+keeps address order. The size pass registers the payload end and the last
+start of a whole token, and a token past that start or a CRC segment away
+from the payload end ends the command with IMAGE_CHANGED. Every rotation
+also folds the bits that leave the tail into a CRC-16 signature, and the
+CRC segment of the program and verify passes is taken only when its
+rotation's signature equals the size pass's. A defective chain therefore
+never gets a pulse outside the sized session, and never a CRC that would
+make a changed image a valid session.
+
+A watchdog timeout of the fuse port wins over a restart of the fuse stream
+in the same cycle, in the load and the program passes alike, and stops the
+stream. No pass leaves the stream on or a read in flight when it goes idle.
 
 9.3 Chain ownership
 -------------------
@@ -371,3 +386,11 @@ differ from the plan's text.
 * The fuse port gives no read strobe in the first T_FUSE_ACC cycles after
   the block reset, because the macro may still end an access that the reset
   cut.
+* The plan trusted the chain to give the same image in all three PROGRAM
+  rotations. A defective repair register could then have pulsed fuses past
+  the sized session, or left a valid session of an image that was never
+  loaded. Each rotation is now checked against the size pass by its payload
+  length and its image signature, with IMAGE_CHANGED as the result.
+* The plan's check pass took one token a cycle. At T_FUSE_ACC 1 to 3 the
+  reads deliver more fuses than that, and an array of failing sessions
+  missed the autoload bound. The check pass now takes two tokens a cycle.
