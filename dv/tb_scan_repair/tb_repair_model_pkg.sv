@@ -943,8 +943,10 @@ package tb_repair_model_pkg;
         if (!(planned.result inside {RES_REFUSED_CHAIN_HELD, RES_REFUSED_KEY, RES_REFUSED_NOT_LOADED,
                                      RES_REFUSED_DROPPED})) begin
           model.shift_stage = model.update_stage;
+          // IMAGE_CHANGED can end PROGRAM after its second rotation
           certain = (planned.result inside {RES_REFUSED_EMPTY, RES_REFUSED_NO_ROOM}) ?
-              model.chain_bits : 3 * model.chain_bits;
+              model.chain_bits : (planned.result == RES_IMAGE_CHANGED) ?
+              2 * model.chain_bits : 3 * model.chain_bits;
         end
       end else if (code == int'(CMD_READ_FUSE)) begin
         fuse_data_known = 1'b1;
