@@ -1534,7 +1534,9 @@ start of either until its end.
    ``o_repair_valid``.
 
 The outcome is given in the table below. Earlier sessions are never merged
-with the applied one.
+with the applied one. The chain is not read back before the update, so a
+repair register whose shift path is defective is found by a chain test
+through the repair chain node, not by the autoload.
 
 ========================================= ============ ============== ======================
 Case                                      RESULT       o_repair_error STATUS bits
