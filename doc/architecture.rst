@@ -338,7 +338,10 @@ so a run of zero fuses costs no cycle per fuse. PROGRAM rotates the chain
 three times from the tail back to the head. The program pass stalls the
 rotation while a pulse runs, and the verify pass reads each word of the
 session at margin and pulses a fuse again until it reads 1 or MAX_PULSES is
-reached.
+reached. Each rotation also shifts its bits through a CRC-16 image signature,
+and the program and verify passes compare theirs with the size pass's value
+before they take the CRC segment, which the encoder offers only after the
+last bit of the rotation.
 
 9.3 Chain ownership
 -------------------

@@ -125,6 +125,10 @@ module zmb_repair_program
   span_t                    retry_addr_nxt;
   logic       [        3:0] retry_count_r;
   logic       [        3:0] retry_count_nxt;
+  logic       [       15:0] signature_r;
+  logic       [       15:0] signature_nxt;
+  logic       [       15:0] size_signature_r;
+  logic       [       15:0] size_signature_nxt;
 
   // ---------------------------------------------------------------------------
   // Encoder
@@ -191,6 +195,7 @@ module zmb_repair_program
   logic         seg_take;
   logic         seg_finish;
   logic         seg_misplaced;
+  logic         crc_misplaced;
 
   assign timed_out = i_done && i_timeout;
 
@@ -246,49 +251,57 @@ module zmb_repair_program
   always_comb begin
     case (enc_seg_len)
       seg_len_t'(TOKEN_W):       seg_misplaced = span_t'(enc_seg_addr) > token_limit_r;
-      seg_len_t'(SESSION_CRC_W): seg_misplaced = span_t'(enc_seg_addr) != payload_end_r;
+      seg_len_t'(SESSION_CRC_W): seg_misplaced = crc_misplaced;
       default:                   seg_misplaced = 1'b0;
     endcase
   end
 
-  always_comb begin
-    state_nxt        = state_r;
-    outcome_nxt      = outcome_r;
-    header_nxt       = header_r;
-    length_nxt       = length_r;
-    literal_nxt      = literal_r;
-    session_end_nxt  = session_end_r;
-    payload_end_nxt  = payload_end_r;
-    token_limit_nxt  = token_limit_r;
-    programming_nxt  = programming_r;
-    seg_valid_nxt    = seg_valid_r;
-    seg_bits_nxt     = seg_bits_r;
-    seg_len_nxt      = seg_len_r;
-    seg_addr_nxt     = seg_addr_r;
-    retry_addr_nxt   = retry_addr_r;
-    retry_count_nxt  = retry_count_r;
+  // An image that changes between rotations but keeps its length shows in
+  // the signature. The encoder offers the CRC only after the last bit of the
+  // rotation is taken, so the signature register is complete by then.
+  assign crc_misplaced = (span_t'(enc_seg_addr) != payload_end_r) ||
+      (signature_r != size_signature_r);
 
-    o_consume        = '0;
-    o_restart        = 1'b0;
-    o_restart_addr   = '0;
-    o_restart_last   = '0;
-    o_restart_margin = 1'b0;
-    o_stream_stop    = 1'b0;
-    o_req_valid      = 1'b0;
-    o_req_op         = FUSE_READ;
-    o_req_addr       = '0;
-    o_shift          = 1'b0;
-    o_in             = 1'b0;
-    o_capture        = 1'b0;
-    o_result_write   = 1'b0;
-    o_result         = RES_NONE;
-    o_fail_write     = 1'b0;
-    o_fail_addr      = '0;
-    o_end_write      = 1'b0;
-    o_end_addr       = '0;
-    enc_start        = 1'b0;
-    enc_bit_valid    = 1'b0;
-    enc_token_ready  = 1'b0;
+  always_comb begin
+    state_nxt          = state_r;
+    outcome_nxt        = outcome_r;
+    header_nxt         = header_r;
+    length_nxt         = length_r;
+    literal_nxt        = literal_r;
+    session_end_nxt    = session_end_r;
+    payload_end_nxt    = payload_end_r;
+    token_limit_nxt    = token_limit_r;
+    programming_nxt    = programming_r;
+    seg_valid_nxt      = seg_valid_r;
+    seg_bits_nxt       = seg_bits_r;
+    seg_len_nxt        = seg_len_r;
+    seg_addr_nxt       = seg_addr_r;
+    retry_addr_nxt     = retry_addr_r;
+    retry_count_nxt    = retry_count_r;
+    signature_nxt      = signature_r;
+    size_signature_nxt = size_signature_r;
+
+    o_consume          = '0;
+    o_restart          = 1'b0;
+    o_restart_addr     = '0;
+    o_restart_last     = '0;
+    o_restart_margin   = 1'b0;
+    o_stream_stop      = 1'b0;
+    o_req_valid        = 1'b0;
+    o_req_op           = FUSE_READ;
+    o_req_addr         = '0;
+    o_shift            = 1'b0;
+    o_in               = 1'b0;
+    o_capture          = 1'b0;
+    o_result_write     = 1'b0;
+    o_result           = RES_NONE;
+    o_fail_write       = 1'b0;
+    o_fail_addr        = '0;
+    o_end_write        = 1'b0;
+    o_end_addr         = '0;
+    enc_start          = 1'b0;
+    enc_bit_valid      = 1'b0;
+    enc_token_ready    = 1'b0;
 
     if (i_start) state_nxt = S_PRG_CAPTURE;
 
@@ -299,11 +312,12 @@ module zmb_repair_program
       // Capture and size pass
       // -----------------------------------------------------------------------
       S_PRG_CAPTURE: begin
-        o_capture   = 1'b1;
-        enc_start   = 1'b1;
-        length_nxt  = '0;
-        literal_nxt = 1'b0;
-        state_nxt   = S_PRG_SIZE;
+        o_capture     = 1'b1;
+        enc_start     = 1'b1;
+        length_nxt    = '0;
+        literal_nxt   = 1'b0;
+        signature_nxt = SESSION_CRC_INIT;
+        state_nxt     = S_PRG_SIZE;
       end
 
       S_PRG_SIZE: begin
@@ -311,6 +325,7 @@ module zmb_repair_program
         o_shift         = enc_bit_ready;
         o_in            = i_chain_out;
         enc_token_ready = 1'b1;
+        if (o_shift) signature_nxt = crc16_step(signature_r, i_chain_out);
         if (enc_token_valid) begin
           if (length_r < LENGTH_MAX) length_nxt = length_r + span_t'(TOKEN_W);
           if (enc_token[0] == TOKEN_LITERAL) literal_nxt = 1'b1;
@@ -331,14 +346,16 @@ module zmb_repair_program
           o_result       = RES_REFUSED_NO_ROOM;
           state_nxt      = S_IDLE;
         end else begin
-          enc_start       = 1'b1;
-          session_end_nxt = span_t'(i_fuse_end) + FRAME_SPAN + length_r;
-          payload_end_nxt = span_t'(i_fuse_end) + HEADER_SPAN + length_r;
-          token_limit_nxt = span_t'(i_fuse_end) + HEADER_SPAN - TOKEN_SPAN + length_r;
-          programming_nxt = 1'b1;
-          seg_valid_nxt   = 1'b0;
-          outcome_nxt     = RES_OK;
-          state_nxt       = S_PRG_PULSE;
+          enc_start          = 1'b1;
+          signature_nxt      = SESSION_CRC_INIT;
+          size_signature_nxt = signature_r;
+          session_end_nxt    = span_t'(i_fuse_end) + FRAME_SPAN + length_r;
+          payload_end_nxt    = span_t'(i_fuse_end) + HEADER_SPAN + length_r;
+          token_limit_nxt    = span_t'(i_fuse_end) + HEADER_SPAN - TOKEN_SPAN + length_r;
+          programming_nxt    = 1'b1;
+          seg_valid_nxt      = 1'b0;
+          outcome_nxt        = RES_OK;
+          state_nxt          = S_PRG_PULSE;
         end
       end
 
@@ -351,6 +368,7 @@ module zmb_repair_program
         enc_bit_valid = 1'b1;
         o_shift       = enc_bit_valid && enc_bit_ready;
         o_in          = i_chain_out;
+        if (o_shift) signature_nxt = crc16_step(signature_r, i_chain_out);
         // A fuse leaves the segment when its pulse is taken, so the next
         // segment and the verify pass may start while the last pulse runs
         if (seg_valid_r) begin
@@ -370,6 +388,7 @@ module zmb_repair_program
           o_restart_last   = word_addr_t'((session_end_r - 1'b1) >> 5);
           o_restart_margin = 1'b1;
           retry_addr_nxt   = '1;
+          signature_nxt    = SESSION_CRC_INIT;
           state_nxt        = S_PRG_VERIFY;
         end
       end
@@ -381,6 +400,7 @@ module zmb_repair_program
         enc_bit_valid = 1'b1;
         o_shift       = enc_bit_valid && enc_bit_ready;
         o_in          = i_chain_out;
+        if (o_shift) signature_nxt = crc16_step(signature_r, i_chain_out);
         if (seg_valid_r && (i_fill >= fill_t'(seg_len_r))) begin
           if (seg_diff == '0) begin
             o_consume     = fill_t'(seg_len_r);
@@ -480,9 +500,9 @@ module zmb_repair_program
     endcase
 
     // Segment loading
-    // A segment outside the sized payload is dropped unused, and the drain
-    // completes the rotation. Earlier segments have had all their pulses
-    // asked for or their compare done by then.
+    // A segment outside the sized payload, or the CRC of a changed image, is
+    // dropped unused, and the drain completes the rotation. Earlier segments
+    // have had all their pulses asked for or their compare done by then.
     if (seg_take) begin
       if (seg_misplaced) begin
         outcome_nxt   = RES_IMAGE_CHANGED;
@@ -524,37 +544,41 @@ module zmb_repair_program
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= S_IDLE;
-      outcome_r     <= RES_NONE;
-      header_r      <= '0;
-      length_r      <= '0;
-      literal_r     <= 1'b0;
-      session_end_r <= '0;
-      payload_end_r <= '0;
-      token_limit_r <= '0;
-      programming_r <= 1'b0;
-      seg_valid_r   <= 1'b0;
-      seg_bits_r    <= '0;
-      seg_len_r     <= '0;
-      seg_addr_r    <= '0;
-      retry_addr_r  <= '0;
-      retry_count_r <= '0;
+      state_r          <= S_IDLE;
+      outcome_r        <= RES_NONE;
+      header_r         <= '0;
+      length_r         <= '0;
+      literal_r        <= 1'b0;
+      session_end_r    <= '0;
+      payload_end_r    <= '0;
+      token_limit_r    <= '0;
+      programming_r    <= 1'b0;
+      seg_valid_r      <= 1'b0;
+      seg_bits_r       <= '0;
+      seg_len_r        <= '0;
+      seg_addr_r       <= '0;
+      retry_addr_r     <= '0;
+      retry_count_r    <= '0;
+      signature_r      <= SESSION_CRC_INIT;
+      size_signature_r <= SESSION_CRC_INIT;
     end else begin
-      state_r       <= state_nxt;
-      outcome_r     <= outcome_nxt;
-      header_r      <= header_nxt;
-      length_r      <= length_nxt;
-      literal_r     <= literal_nxt;
-      session_end_r <= session_end_nxt;
-      payload_end_r <= payload_end_nxt;
-      token_limit_r <= token_limit_nxt;
-      programming_r <= programming_nxt;
-      seg_valid_r   <= seg_valid_nxt;
-      seg_bits_r    <= seg_bits_nxt;
-      seg_len_r     <= seg_len_nxt;
-      seg_addr_r    <= seg_addr_nxt;
-      retry_addr_r  <= retry_addr_nxt;
-      retry_count_r <= retry_count_nxt;
+      state_r          <= state_nxt;
+      outcome_r        <= outcome_nxt;
+      header_r         <= header_nxt;
+      length_r         <= length_nxt;
+      literal_r        <= literal_nxt;
+      session_end_r    <= session_end_nxt;
+      payload_end_r    <= payload_end_nxt;
+      token_limit_r    <= token_limit_nxt;
+      programming_r    <= programming_nxt;
+      seg_valid_r      <= seg_valid_nxt;
+      seg_bits_r       <= seg_bits_nxt;
+      seg_len_r        <= seg_len_nxt;
+      seg_addr_r       <= seg_addr_nxt;
+      retry_addr_r     <= retry_addr_nxt;
+      retry_count_r    <= retry_count_nxt;
+      signature_r      <= signature_nxt;
+      size_signature_r <= size_signature_nxt;
     end
   end
 
@@ -591,6 +615,10 @@ module zmb_repair_program
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == S_PRG_VERIFY) && seg_valid_r && (seg_diff != '0) |->
       retry_hit == (diff_addr == retry_addr_r));
+
+  a_signature_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seg_take && (enc_seg_len == seg_len_t'(SESSION_CRC_W)) |-> enc_done && !o_shift);
 
   // verilog_format: off
   a_segment_mask :
