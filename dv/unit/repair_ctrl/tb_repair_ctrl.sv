@@ -1200,10 +1200,20 @@ module tb_repair_ctrl #(
     return segment.size == CRC_FUSES && segment.start != HEADER_FUSES + length;
   endfunction
 
+  // The CRC of a rotation whose image signature differs from the size
+  // pass's is dropped like a misplaced one
+  function automatic bit dropped(input segment_t segment, input int length, input bits_q image,
+                                 input bits_q sized, input bit signature);
+    if (misplaced(segment, length)) return 1'b1;
+    return signature && !segment.token && segment.size == CRC_FUSES && crc16(image) != crc16(sized);
+  endfunction
+
   // PROGRAM on fuses that blow at their first pulse, with the chain giving
-  // sized, programmed and verified in its three rotations
+  // sized, programmed and verified in its three rotations. Clearing
+  // signature gives the outcome without the signature check.
   function automatic pass_outcome changed_outcome(input bits_q sized, input bits_q programmed,
-                                                  input bits_q verified, input int start);
+                                                  input bits_q verified, input int start,
+                                                  input bit signature = 1'b1);
     pass_outcome outcome;
     segments_q   segments;
     outcome           = new();
@@ -1214,7 +1224,7 @@ module tb_repair_ctrl #(
 
     segments = image_segments(outcome.length, programmed);
     foreach (segments[s]) begin
-      if (misplaced(segments[s], outcome.length)) begin
+      if (dropped(segments[s], outcome.length, programmed, sized, signature)) begin
         outcome.result    = RES_IMAGE_CHANGED;
         outcome.fail_addr = start + segments[s].start;
         return outcome;
@@ -1227,7 +1237,7 @@ module tb_repair_ctrl #(
     // A fuse that reads 0 where the session has 1 blows at its retry
     segments = image_segments(outcome.length, verified);
     foreach (segments[s]) begin
-      if (misplaced(segments[s], outcome.length)) begin
+      if (dropped(segments[s], outcome.length, verified, sized, signature)) begin
         outcome.result    = RES_IMAGE_CHANGED;
         outcome.fail_addr = start + segments[s].start;
         return outcome;
@@ -1330,14 +1340,88 @@ module tb_repair_ctrl #(
     return changed;
   endfunction
 
+  // A copy of image with the same payload length: a few random bits flipped
+  function automatic bits_q length_kept(input bits_q image);
+    bits_q changed;
+    int    tokens;
+    tokens = encode(image).size();
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      changed = image;
+      repeat ($urandom_range(3, 1)) begin
+        int position;
+        position = $urandom_range(CHAIN_BITS - 1);
+        changed[position] = !changed[position];
+      end
+      if (changed != image && encode(changed).size() == tokens) return changed;
+    end
+    $fatal(1, "no image of the same length found");
+    return changed;
+  endfunction
+
+  // Image bits after the first of a literal that are 0. Setting them keeps
+  // every token and only adds 1s to the payload fuses.
+  function automatic ints_q literal_zeros(input bits_q image);
+    ints_q positions;
+    int    position;
+    int    zeros;
+    position = 0;
+    while (position < image.size()) begin
+      if (!image[position]) begin
+        zeros = 0;
+        while (position < image.size() && !image[position] && zeros < 256) begin
+          zeros++;
+          position++;
+        end
+      end else begin
+        for (int i = 1; i < 8 && position + i < image.size(); i++) begin
+          if (!image[position+i]) positions.push_back(position + i);
+        end
+        position += 8;
+      end
+    end
+    return positions;
+  endfunction
+
+  // A copy of image whose payload fuses and session CRC cover those of image.
+  // Without the signature check the verify pass only adds pulses to such an
+  // image, and PROGRAM ends OK with a session that the tester never loaded.
+  // A random CRC covers another with 1 in 2 ** (its 1s), so the search
+  // moves on to another image after a while.
+  function automatic bit covering_image(input bits_q image, output bits_q changed);
+    ints_q        positions;
+    bit    [15:0] crc;
+    positions = literal_zeros(image);
+    crc       = session_crc(image);
+    if (positions.size() < 4) return 1'b0;
+    for (int attempt = 0; attempt < 2000; attempt++) begin
+      changed = image;
+      repeat ($urandom_range(3, 1)) changed[positions[$urandom_range(positions.size()-1)]] = 1'b1;
+      if (changed != image && (crc & ~session_crc(changed)) == '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The program rotation gives a payload that runs past or ends short of the
-  // sized one
+  // sized one, then other images of the sized length
   task automatic test_image_changed_program();
-    bits_q sized;
+    bits_q       sized;
+    bits_q       changed;
+    pass_outcome outcome;
     for (int round = 0; round < 4; round++) begin
       sized = image_fitting(FUSE_BITS - 60, 40);
       program_changed(sized, length_changed(sized, round % 2 == 0), 1, RES_IMAGE_CHANGED, $sformatf(
                       "program rotation %s (%0d)", (round % 2 == 0) ? "past" : "short", round));
+    end
+
+    // Both later rotations give the changed image, so without the signature
+    // check PROGRAM ends OK
+    for (int round = 0; round < 3; round++) begin
+      sized   = image_fitting(FUSE_BITS - 60, 40);
+      changed = length_kept(sized);
+      outcome = changed_outcome(sized, changed, changed, 0, 1'b0);
+      check_value(outcome.result, RES_OK, "program rotation same length: OK without the signature");
+      program_changed(sized, changed, 1, RES_IMAGE_CHANGED, $sformatf(
+                      "program rotation same length (%0d)", round));
     end
   endtask
 
@@ -1385,6 +1469,31 @@ module tb_repair_ctrl #(
       outcome = changed_outcome(sized, sized, changed, 0);
       program_changed(sized, changed, 2, outcome.result, $sformatf(
                       "verify rotation random %0d", round));
+    end
+
+    // Same length, payload and CRC fuses covering the programmed ones. The
+    // retries blow the extra 1s, so only the signature ends this one.
+    begin
+      pass_outcome outcome;
+      int attempt;
+      for (attempt = 0; attempt < 100; attempt++) begin
+        sized = image_fitting(FUSE_BITS - 60, 40);
+        if (covering_image(sized, changed)) break;
+      end
+      if (attempt == 100) $fatal(1, "no covering image found");
+      outcome = changed_outcome(sized, sized, changed, 0, 1'b0);
+      check_value(outcome.result, RES_OK, "verify rotation covering: OK without the signature");
+      program_changed(sized, changed, 2, RES_IMAGE_CHANGED, "verify rotation covering");
+    end
+
+    // Same length, random bits, which the model decides
+    for (int round = 0; round < 2; round++) begin
+      pass_outcome outcome;
+      sized   = image_fitting(FUSE_BITS - 60, 40);
+      changed = length_kept(sized);
+      outcome = changed_outcome(sized, sized, changed, 0);
+      program_changed(sized, changed, 2, outcome.result, $sformatf(
+                      "verify rotation same length %0d", round));
     end
   endtask
 
