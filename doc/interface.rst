@@ -1569,11 +1569,12 @@ PROGRAM writes the repair that the update stages hold as a new session at
 FUSE_END. It is refused before any pulse, with the first reason that applies
 in this order: the tester holds chain access (REFUSED_CHAIN_HELD), KEY does
 not hold 0xF05EC0DE (REFUSED_KEY), LOADED is clear (REFUSED_NOT_LOADED),
-DROPPED is set (REFUSED_DROPPED). KEY is cleared by every PROGRAM write.
+DROPPED is set (REFUSED_DROPPED). KEY is cleared by every PROGRAM write,
+also by one that is ignored because another command runs.
 
-A PROGRAM write that is ignored because another command runs clears KEY
-too. The controller then captures the update stages into the shift stages and
-rotates the chain three times, feeding its tail back to its head:
+When none of these applies, the controller captures the update stages into
+the shift stages and rotates the chain three times, feeding its tail back to
+its head:
 
 1. The size pass encodes the image to find the payload length. An all-zero
    image is refused (REFUSED_EMPTY), and so is a session that does not fit in
