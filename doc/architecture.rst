@@ -347,9 +347,10 @@ start of a whole token, and a token past that start or a CRC segment away
 from the payload end ends the command with IMAGE_CHANGED. Every rotation
 also folds the bits that leave the tail into a CRC-16 signature, and the
 CRC segment of the program and verify passes is taken only when its
-rotation's signature equals the size pass's. A defective chain therefore
-never gets a pulse outside the sized session, and never a CRC that would
-make a changed image a valid session.
+rotation's signature equals the size pass's. The encoder offers the CRC
+segment only after the last bit of its rotation, so the signature is
+complete by then. A defective chain therefore never gets a pulse outside the
+sized session, and a changed image gets no CRC of its own.
 
 A watchdog timeout of the fuse port wins over a restart of the fuse stream
 in the same cycle, in the load and the program passes alike, and stops the
