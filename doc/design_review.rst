@@ -434,3 +434,36 @@ during design, and fixed.
      - Medium
      - The segment mask is kept in flops and the first failing fuse is found by a prefix OR, so the worst path has +0.703 ns
      - make synth (synth-scan_repair), and the assertions a_retry_hit and a_segment_mask in every repair test
+
+A code review of the block as it landed found the first three faults below,
+and the tests written for the second found the fourth. Each was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R9
+     - The last pulse of the program pass times out in the cycle in which the encoder's last segment is done (WATCHDOG_LIMIT 4, a session CRC of zero, busy stuck high from that pulse on). The restart of the verify reads wins over the timeout, three fuse reads go out after BUSY_TIMEOUT, and the fuse stream stays on into the next command, where a stale word can meet the next LOAD
+     - High
+     - The timeout wins over a stream restart in the same cycle, in the load and the program passes, and stops the stream. No pass leaves the stream on or a read in flight when it goes idle, and no read or pulse follows a timeout
+     - repair_ctrl_timeout_at_verify (fails on the RTL before the fix), TIMEOUT_TESTS, sr_stream_idle (make formal, full proof), a_stream_idle bound into every top-level test
+   * - R10
+     - A repair chain link that turns stuck or inverting after the size rotation gives the program rotation a longer token stream. The program pass pulsed every fuse of it, past the end of the sized session (up to 338 pulses where 53 were due), so the next LOAD met a broken header and every later PROGRAM was refused
+     - High
+     - A token at or past the sized payload end, or a CRC before it, ends PROGRAM with IMAGE_CHANGED before its pulses, after the earlier segments' pulses or compares. FAIL_ADDR holds where it would start, the enable falls after its hold, and FUSE_END moves past the sized session
+     - sr_rep_link_stuck_past, sr_rep_link_stuck_short, sr_rep_link_flip_past, sr_rep_link_flip_short, sr_rep_link_verify_stuck, sr_rep_link_verify_flip, repair_ctrl_image_changed_program, repair_ctrl_image_changed_verify, the chain link class of the repair campaign, sr_pulse_address (make formal, full proof with the chain data free)
+   * - R11
+     - The check pass took one 9-fuse token a cycle while reads at T_FUSE_ACC 1 deliver 16 fuses a cycle. At the reference sizes one failing session of 222 tokens took 233 cycles against an autoload bound of 198, and 36 failing sessions of 8 payload fuses took 369 against 198 at T_FUSE_ACC 1 and 372 against 266 at T_FUSE_ACC 2
+     - Medium
+     - The check pass takes two tokens a cycle while 18 payload fuses are left, and the odd fuses of a length that is not a multiple of 9 leave with the CRC. A session of n tokens costs 2 + ceil(n / 2) cycles, so the pass waits on the reads at every T_FUSE_ACC
+     - sr_rep_autoload_bound_acc1 and sr_rep_autoload_bound_acc2 (worst layouts at the reference sizes), repair_ctrl_check_pass, repair_ctrl_fast_check_pass, repair_ctrl_medium_check_pass, repair_ctrl_full_check_pass
+   * - R12
+     - An image that changes between rotations without changing the payload length passed every check. With a link stuck at 1 from the verify rotation, the verify pass's extra pulses turned the fuses into a valid session of an image that was never loaded, PROGRAM ended OK, and the next autoload applied it (46 of 4,000 such images in the reference model)
+     - High
+     - Each rotation folds its image into a CRC-16 signature, and the CRC segment of the program and verify passes is taken only when its signature equals the size pass's. Otherwise IMAGE_CHANGED ends the command before the CRC, so the session fails its CRC at the next autoload
+     - SIGNATURE_TESTS

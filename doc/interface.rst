@@ -1614,7 +1614,9 @@ no pulse and no compare, so a session whose image changed in the program
 rotation has an unwritten CRC, and a change in the verify rotation leaves
 the CRC of the program rotation, which does not cover fuses blown by the
 verify pass's extra pulses. Either way the next autoload skips the session
-by its CRC. A change that keeps both L and the signature is not detected.
+by its CRC, unless the CRC register happens to end at zero (about one
+session in 65,536). A change that keeps both L and the signature is not
+detected.
 
 At the end the program enable falls and FUSE_END moves past the session
 whether or not it passed, because its fuses can no longer be used. This
