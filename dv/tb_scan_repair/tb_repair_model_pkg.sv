@@ -943,8 +943,9 @@ package tb_repair_model_pkg;
         if (!(planned.result inside {RES_REFUSED_CHAIN_HELD, RES_REFUSED_KEY, RES_REFUSED_NOT_LOADED,
                                      RES_REFUSED_DROPPED})) begin
           model.shift_stage = model.update_stage;
-          certain = (planned.result inside {RES_REFUSED_EMPTY, RES_REFUSED_NO_ROOM}) ?
-              model.chain_bits : 3 * model.chain_bits;
+          if (planned.result inside {RES_REFUSED_EMPTY, RES_REFUSED_NO_ROOM}) certain = model.chain_bits;
+          else if (planned.rotations > 0) certain = planned.rotations * model.chain_bits;
+          else certain = 3 * model.chain_bits;
         end
       end else if (code == int'(CMD_READ_FUSE)) begin
         fuse_data_known = 1'b1;
