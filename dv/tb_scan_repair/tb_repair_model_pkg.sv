@@ -130,6 +130,11 @@ package tb_repair_model_pkg;
       return SESSION_OVERHEAD + payload.size();
     endfunction
 
+    // Folded in the order in which the bits leave the tail
+    function logic [15:0] signature(bit_list image);
+      return crc_of(image);
+    endfunction
+
     function bit is_zero(bit_list image);
       foreach (image[i]) if (image[i]) return 1'b0;
       return 1'b1;
@@ -280,10 +285,11 @@ package tb_repair_model_pkg;
     int      pulsed[$];
     bit_list session;
     int      rotations;
+    bit      by_signature;
 
     function string describe();
-      return $sformatf("%s fail_addr=%0d start=%0d end=%0d pulses=%0d fuses=%0d", result_name(result),
-                       fail_addr, start, fuse_end, pulses, session.size());
+      return $sformatf("%s%s fail_addr=%0d start=%0d end=%0d pulses=%0d fuses=%0d", result_name(result),
+                       by_signature ? " by signature" : "", fail_addr, start, fuse_end, pulses, session.size());
     endfunction
   endclass
 
@@ -626,15 +632,19 @@ package tb_repair_model_pkg;
 
     // Fuses of one pass from the session start: the header of the size pass,
     // then the pass's own tokens and CRC. The stream stops at a token that
-    // would start at or past the sized payload end, or at a CRC that would
-    // start before it, and stop is that offset (-1 for a whole session).
-    function bit_list pass_stream(bit_list image, int length, output int stop);
+    // would start at or past the sized payload end, at a CRC that would start
+    // before it, or at a CRC on time whose rotation gave another signature
+    // than sized_signature. stop is that offset, -1 for a whole session, and
+    // by_signature tells the last case from the others.
+    function bit_list pass_stream(bit_list image, int length, logic [15:0] sized_signature, output int stop,
+                                  output bit by_signature);
       bit_list     bits;
       bit_list     payload;
       logic [15:0] crc;
-      payload = codec.encode(image);
-      bits    = codec.header(length);
-      stop    = -1;
+      payload      = codec.encode(image);
+      bits         = codec.header(length);
+      stop         = -1;
+      by_signature = 1'b0;
       for (int first = 0; first < payload.size(); first += TOKEN_W) begin
         if (first >= length) begin
           stop = SESSION_HEADER_W + first;
@@ -646,6 +656,11 @@ package tb_repair_model_pkg;
         stop = SESSION_HEADER_W + payload.size();
         return bits;
       end
+      if (codec.signature(image) != sized_signature) begin
+        stop         = SESSION_HEADER_W + length;
+        by_signature = 1'b1;
+        return bits;
+      end
       crc = codec.crc_of(bits);
       for (int i = SESSION_CRC_W - 1; i >= 0; i--) bits.push_back(crc[i]);
       return bits;
@@ -654,12 +669,14 @@ package tb_repair_model_pkg;
     // Program and verify passes on the images that the faulty chain gives.
     // Called by run_program after the refusals that come before the capture.
     function program_outcome run_program_link_fault(program_outcome outcome);
-      bit_list images[3];
-      bit_list sized;
-      bit_list stream;
-      int      length;
-      int      stop;
-      int      limit;
+      bit_list     images[3];
+      bit_list     sized;
+      bit_list     stream;
+      logic [15:0] sized_signature;
+      int          length;
+      int          stop;
+      bit          by_signature;
+      int          limit;
       if (!(outcome.result inside {int'(RES_NONE), int'(RES_REFUSED_EMPTY), int'(RES_REFUSED_NO_ROOM)})) begin
         return outcome;
       end
@@ -674,11 +691,12 @@ package tb_repair_model_pkg;
       else outcome.result = int'(RES_OK);
       if (outcome.result != int'(RES_OK)) return outcome;
       outcome.session = sized;
+      sized_signature = codec.signature(images[0]);
       limit           = max_pulses == 0 ? 1 : max_pulses;
 
       // Program pass
       outcome.rotations = 2;
-      stream            = pass_stream(images[1], length, stop);
+      stream            = pass_stream(images[1], length, sized_signature, stop, by_signature);
       foreach (stream[i]) begin
         if (stream[i]) begin
           fuses.pulse(fuse_end + i);
@@ -686,13 +704,14 @@ package tb_repair_model_pkg;
         end
       end
       if (stop >= 0) begin
-        outcome.result    = int'(RES_IMAGE_CHANGED);
-        outcome.fail_addr = fuse_end + stop;
+        outcome.result       = int'(RES_IMAGE_CHANGED);
+        outcome.fail_addr    = fuse_end + stop;
+        outcome.by_signature = by_signature;
       end else begin
 
         // Verify pass, at most MAX_PULSES - 1 further pulses on any fuse
         outcome.rotations = 3;
-        stream            = pass_stream(images[2], length, stop);
+        stream            = pass_stream(images[2], length, sized_signature, stop, by_signature);
         foreach (stream[i]) begin
           int fuse;
           int given;
@@ -716,8 +735,9 @@ package tb_repair_model_pkg;
           end
         end
         if (outcome.result == int'(RES_OK) && stop >= 0) begin
-          outcome.result    = int'(RES_IMAGE_CHANGED);
-          outcome.fail_addr = fuse_end + stop;
+          outcome.result       = int'(RES_IMAGE_CHANGED);
+          outcome.fail_addr    = fuse_end + stop;
+          outcome.by_signature = by_signature;
         end
         if (outcome.result == int'(RES_OK)) outcome.session = stream;
       end
