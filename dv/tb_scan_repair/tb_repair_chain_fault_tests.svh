@@ -75,6 +75,7 @@
   // every PROGRAM, the pulse count of every fuse from the session start up is
   // compared with the model, and no fuse at or past the sized session's end
   // may have been pulsed. The rotation that ended the command is completed.
+  // A PROGRAM whose chain gave another image in any rotation must not end OK.
   task automatic rep_link_program(string what, link_fault_e kind, int index, int rotation,
                                   output program_outcome expected);
     longint      cycles;
@@ -83,6 +84,8 @@
     int          session_end;
     int          first_bad;
     int          past_end;
+    bit_list     images         [3];
+    bit          changed;
     logic [31:0] result;
     logic [31:0] fail_addr;
     logic [31:0] fuse_end;
@@ -96,6 +99,8 @@
     end
 
     rep_model.set_link_fault(kind, index, rotation);
+    rep_model.rotation_images(images);
+    changed            = !rep_same(images[1], images[0]) || !rep_same(images[2], images[0]);
     rep_link_kind      = kind;
     rep_link_index     = index;
     rep_link_switch_at = (rotation - 1) * REP_CHAIN_BITS;
@@ -135,6 +140,8 @@
     rep_check(past_end < 0, $sformatf("%s: fuse %0d at or past the session end %0d was pulsed", what,
                                       past_end, session_end));
     rep_check(fuse_prog_en === 1'b0, $sformatf("%s: program enable still high after the command", what));
+    rep_check(!changed || result[7:0] != 8'(RES_OK),
+              $sformatf("%s: PROGRAM ended OK while the chain gave another image", what));
 
     // Whole rotations, at least up to the one that ended the command
     if (expected.rotations > 0) begin
@@ -236,33 +243,76 @@
     return image;
   endfunction
 
+  // Above the link, literals of seven ones and a zero. Inverted, they read as
+  // a run of 7 and literals one bit later, which is the same token count
+  // unless the bits above the link are a multiple of 8.
+  function automatic bit_list rep_link_seven_ones(int index);
+    bit_list image;
+    image = rep_link_aligned(index);
+    for (int i = index * REP_REPAIR_BITS; i < REP_CHAIN_BITS; i++) begin
+      image[i] = (i - index * REP_REPAIR_BITS) % TOKEN_VALUE_W != TOKEN_VALUE_W - 1;
+    end
+    return image;
+  endfunction
+
+  // A literal of ones, a run of 256 and a last 1. Zeroed from the link on,
+  // the last literal reads as a run of 1, so the length is kept.
+  function automatic bit_list rep_link_last_one();
+    bit_list image;
+    int      first;
+    image = rep_model.zero_image();
+    first = REP_CHAIN_BITS - RUN_MAX - 1;
+    for (int i = first - TOKEN_VALUE_W; i < first; i++) image[i] = 1'b1;
+    image[REP_CHAIN_BITS-1] = 1'b1;
+    return image;
+  endfunction
+
+  // The first link at or above the end of that literal of ones
+  function automatic int rep_link_last_one_index();
+    if (REP_CHAIN_BITS - RUN_MAX - 1 < TOKEN_VALUE_W) return -1;
+    for (int s = 1; s < REP_N_SRAMS; s++) begin
+      if (s * REP_REPAIR_BITS >= REP_CHAIN_BITS - RUN_MAX - 1) return s;
+    end
+    return -1;
+  endfunction
+
   // ===========================================================================
   // Rounds
   // ===========================================================================
-  // want_result -1 leaves the outcome to the model. want_past says whether an
-  // IMAGE_CHANGED runs past the sized payload or ends short of it.
+  // want_result -1 leaves the outcome to the model. want_stop says where an
+  // IMAGE_CHANGED stops the stream.
+  typedef enum int {
+    REP_STOP_ANY,
+    REP_STOP_PAST,
+    REP_STOP_SHORT,
+    REP_STOP_SIGNATURE
+  } rep_link_stop_e;
+
   typedef struct {
-    link_fault_e kind;
-    int          index;
-    int          rotation;
-    int          max_pulses;
-    bit          older;
-    int          want_result;
-    int          want_rotations;
-    bit          want_past;
+    link_fault_e    kind;
+    int             index;
+    int             rotation;
+    int             max_pulses;
+    bit             older;
+    int             want_result;
+    int             want_rotations;
+    rep_link_stop_e want_stop;
   } rep_link_case_t;
 
   task automatic rep_link_round(string what, rep_link_case_t link_case, bit_list image);
     program_outcome expected;
     program_outcome again;
     load_outcome    outcome;
+    bit_list        older;
+    bit_list        pins;
     longint         cycles;
     int             next;
     int             payload_end;
     int             session_end;
 
     rep_fuse_clear();
-    if (link_case.older) rep_preload_session(0, rep_one_repair(0, 17), next);
+    older = rep_one_repair(0, 17);
+    if (link_case.older) rep_preload_session(0, older, next);
     rep_reset_and_load({what, ": start"}, outcome, cycles);
     rep_setup_registers();
     if (link_case.max_pulses >= 0) begin
@@ -285,24 +335,41 @@
                           what, result_name(expected.result), expected.rotations,
                           result_name(link_case.want_result), link_case.want_rotations));
     end
-    if (link_case.want_result == int'(RES_IMAGE_CHANGED) && link_case.want_past) begin
-      rep_check(expected.fail_addr == payload_end,
-                $sformatf("%s: the model stops at fuse %0d, the round is for a stream past the payload end %0d",
-                          what, expected.fail_addr, payload_end));
-    end else if (link_case.want_result == int'(RES_IMAGE_CHANGED)) begin
-      rep_check(expected.fail_addr < payload_end,
-                $sformatf("%s: the model stops at fuse %0d, the round is for a stream short of the payload end %0d",
-                          what, expected.fail_addr, payload_end));
-    end
+    case (link_case.want_stop)
+      REP_STOP_PAST: begin
+        rep_check(expected.fail_addr == payload_end && !expected.by_signature,
+                  $sformatf("%s: the model stops at fuse %0d, the round is for a stream past the payload end %0d",
+                            what, expected.fail_addr, payload_end));
+      end
+      REP_STOP_SHORT: begin
+        rep_check(expected.fail_addr < payload_end,
+                  $sformatf("%s: the model stops at fuse %0d, the round is for a stream short of the payload end %0d",
+                            what, expected.fail_addr, payload_end));
+      end
+      REP_STOP_SIGNATURE: begin
+        rep_check(expected.fail_addr == payload_end && expected.by_signature,
+                  $sformatf("%s: the model stops at fuse %0d, the round is for a signature at the CRC %0d",
+                            what, expected.fail_addr, payload_end));
+      end
+      default: ;
+    endcase
 
     // The fuses as the next LOAD sees them
     rep_link_load({what, ": LOAD"}, outcome);
+    pins = rep_pins_image();
     if (expected.result == int'(RES_IMAGE_CHANGED)) begin
       rep_check(outcome.fuse_end == session_end && outcome.failed >= 1 &&
                 (outcome.no_session || outcome.applied_start != expected.start),
                 $sformatf("%s: the partial session at %0d was not skipped: %s", what, expected.start,
                           outcome.describe()));
+      rep_check(link_case.older ? outcome.fallback && outcome.applied_start == 0 && rep_same(pins, older) :
+                                  outcome.no_session && rep_same(pins, rep_model.zero_image()),
+                $sformatf("%s: LOAD after IMAGE_CHANGED gives %s pins%s", what, outcome.describe(),
+                          rep_image_text(pins)));
     end
+    rep_check(rep_same(pins, image) || link_case.older && rep_same(pins, older) ||
+              (outcome.no_session || outcome.result != int'(RES_OK)) && rep_same(pins, rep_model.zero_image()),
+              $sformatf("%s: LOAD applied pins%s, which the tester never loaded", what, rep_image_text(pins)));
 
     // The LOAD replaced the update stages, so the repair is shifted in again
     // for a sound PROGRAM after the partial session
@@ -319,7 +386,7 @@
   endtask
 
   function automatic rep_link_case_t rep_link_new(link_fault_e kind, int index, int rotation, int want_result,
-                                                  int want_rotations, bit want_past = 1'b0);
+                                                  int want_rotations, rep_link_stop_e want_stop = REP_STOP_ANY);
     rep_link_case_t link_case;
     link_case.kind           = kind;
     link_case.index          = index;
@@ -328,7 +395,7 @@
     link_case.older          = 1'b0;
     link_case.want_result    = want_result;
     link_case.want_rotations = want_rotations;
-    link_case.want_past      = want_past;
+    link_case.want_stop      = want_stop;
     return link_case;
   endfunction
 
@@ -368,7 +435,8 @@
       end else begin
         image = rep_link_repairs(0, REP_N_SRAMS - 1);
       end
-      link_case       = rep_link_new(kind, index, 2, int'(RES_IMAGE_CHANGED), 2, past);
+      link_case       = rep_link_new(kind, index, 2, int'(RES_IMAGE_CHANGED), 2,
+                                     past ? REP_STOP_PAST : REP_STOP_SHORT);
       link_case.older = round == 0;
       rep_link_round($sformatf("%s round %0d", name, round), link_case, image);
     end
@@ -387,7 +455,7 @@
     // does not allow, and 0 counts as 1
     rep_check(index > 0, "no link with room for two runs above it on this top");
     if (index > 0) begin
-      link_case       = rep_link_new(LINK_STUCK_0, index, 3, int'(RES_IMAGE_CHANGED), 3);
+      link_case       = rep_link_new(LINK_STUCK_0, index, 3, int'(RES_IMAGE_CHANGED), 3, REP_STOP_SHORT);
       link_case.older = 1'b1;
       rep_link_round("stuck-0 over two literals", link_case, rep_link_two_runs(index));
       for (int max_pulses = 0; max_pulses <= 1; max_pulses++) begin
@@ -401,13 +469,15 @@
     link_case = rep_link_new(LINK_STUCK_0, 2, 3, int'(RES_OK), 3);
     rep_link_round("stuck-0 over zeros", link_case, rep_link_repairs(0, 1));
 
-    // Same payload length, other values and CRC
-    link_case = rep_link_new(LINK_STUCK_1, head, 3, -1, 3);
+    // Same payload length. The further pulses blow the ones that the stuck
+    // link adds, so only the signature stops the stream at the CRC.
+    link_case = rep_link_new(LINK_STUCK_1, head, 3, int'(RES_IMAGE_CHANGED), 3, REP_STOP_SIGNATURE);
     rep_link_round("stuck-1 over sparse literals", link_case, rep_link_sparse(head));
 
-    // Here the verify image's CRC also covers the blown fuses, so the verify
-    // pass blows the rest of its session and ends OK. The LOAD then applies
-    // SRAMs 10 and 11 all ones, which the tester never shifted in.
+    // Here the verify image's CRC also covers the blown fuses, so without the
+    // signature the session would end OK and the LOAD would apply SRAMs 10
+    // and 11 all ones, which the tester never shifted in
+    rep_check(REP_N_SRAMS == 12 && REP_REPAIR_BITS == 27, "the CRC-keeping image needs 12 SRAMs of 27 bits");
     if (REP_N_SRAMS == 12 && REP_REPAIR_BITS == 27) begin
       logic [26:0] words[3] = '{27'h7f80000, 27'h50351d1, 27'h230222f};
       bit_list     image;
@@ -415,8 +485,48 @@
       for (int s = 0; s < 3; s++) begin
         for (int b = 0; b < REP_REPAIR_BITS; b++) image[(9+s)*REP_REPAIR_BITS+b] = words[s][b];
       end
-      link_case = rep_link_new(LINK_STUCK_1, 10, 3, int'(RES_OK), 3);
+      link_case       = rep_link_new(LINK_STUCK_1, 10, 3, int'(RES_IMAGE_CHANGED), 3, REP_STOP_SIGNATURE);
+      link_case.older = 1'b1;
       rep_link_round("stuck-1 that keeps length and CRC", link_case, image);
+      link_case.older = 1'b0;
+      rep_link_round("stuck-1 that keeps length and CRC, no older session", link_case, image);
+    end
+  endtask
+
+  // Switched on between the size and the program rotation over images whose
+  // payload length the fault keeps
+  task automatic rep_test_link_signature();
+    rep_link_case_t link_case;
+    int             index;
+    rep_fresh_part("link_signature");
+
+    for (int round = 0; round < REP_LINK_ROUNDS; round++) begin
+      index           = rep_link_pick(round);
+      link_case       = rep_link_new(LINK_STUCK_1, index, 2, int'(RES_IMAGE_CHANGED), 2, REP_STOP_SIGNATURE);
+      link_case.older = round == 1;
+      rep_link_round($sformatf("stuck-1 over sparse literals, link %0d", index), link_case,
+                     rep_link_sparse(index));
+    end
+
+    for (int round = 0; round < REP_LINK_ROUNDS; round++) begin
+      index = rep_link_pick(round);
+      rep_check((REP_CHAIN_BITS - index * REP_REPAIR_BITS) % TOKEN_VALUE_W != 0,
+                $sformatf("link %0d has a multiple of 8 bits above it", index));
+      link_case       = rep_link_new(LINK_FLIP, index, 2, int'(RES_IMAGE_CHANGED), 2, REP_STOP_SIGNATURE);
+      link_case.older = round == 0;
+      rep_link_round($sformatf("flip over seven ones, link %0d", index), link_case, rep_link_seven_ones(index));
+    end
+
+    index = rep_link_last_one_index();
+    rep_check(index > 0, "no link below a run of 256 and a last 1 on this top");
+    if (index > 0) begin
+      link_case = rep_link_new(LINK_STUCK_0, index, 2, int'(RES_IMAGE_CHANGED), 2, REP_STOP_SIGNATURE);
+      rep_link_round($sformatf("stuck-0 over a last 1, link %0d", index), link_case, rep_link_last_one());
+      link_case       = rep_link_new(LINK_STUCK_0, REP_N_SRAMS - 1, 2, int'(RES_IMAGE_CHANGED), 2,
+                                     REP_STOP_SIGNATURE);
+      link_case.older = 1'b1;
+      rep_link_round($sformatf("stuck-0 over a last 1, link %0d", REP_N_SRAMS - 1), link_case,
+                     rep_link_last_one());
     end
   endtask
 
@@ -463,6 +573,7 @@
       "sr_rep_link_flip_short":   rep_test_link_program_pass(LINK_FLIP, 1'b0);
       "sr_rep_link_verify_stuck": rep_test_link_verify_stuck();
       "sr_rep_link_verify_flip":  rep_test_link_verify_flip();
+      "sr_rep_link_signature":    rep_test_link_signature();
       default:                    known = 1'b0;
     endcase
     if (known) rep_finish();
