@@ -612,13 +612,16 @@ full size with T_FUSE_ACC 1, 2 and 4 (repair_ctrl_*check_pass).
 A faulty repair chain is made by forcing one link between two repair
 registers stuck at 0, stuck at 1 or inverting, right after the last shift of
 the size or the program rotation of a PROGRAM (shifts are counted from the
-capture). The model rotates the captured image with the same fault and
-encodes the image of each pass against the payload length of the size pass.
-Each case is checked for its result, FAIL_ADDR, FUSE_END and the pulse count
-of every fuse, no fuse at or past the sized session's end may be pulsed, and
-the chain must have made whole rotations. A LOAD after the fault is released
-must skip the partial session, and a sound PROGRAM must follow it. The tests
-are listed below.
+capture). The model rotates the captured image with the same fault, encodes
+the image of each pass against the payload length of the size pass and
+compares its image signature with the size pass's at the CRC. Each case is
+checked for its result, FAIL_ADDR, FUSE_END and the pulse count of every
+fuse, no fuse at or past the sized session's end may be pulsed, and the chain
+must have made whole rotations. A PROGRAM whose chain gave another image must
+not end OK. A LOAD after the fault is released must skip the partial session
+and apply the older session with FALLBACK, or no session. It must never apply
+an image that the tester did not load, and a sound PROGRAM must follow it.
+The tests are listed below.
 
 ========================= ====================================================
 Test                      Case
@@ -633,11 +636,17 @@ sr_rep_link_verify_stuck  Stuck from the verify rotation: a stream that ends
                           short after two further pulses, the same with
                           MAX_PULSES 0 and 1 (FUSE_NOT_BLOWN), a stuck value
                           that changes nothing (OK), and two that keep the
-                          payload length, one failing at the CRC and one
-                          whose CRC covers the blown fuses, so that an image
-                          the tester never loaded ends OK
+                          payload length and end at the CRC by the signature,
+                          one of them with a CRC that also covers the blown
+                          fuses (SRAMs 9 to 11 at 7f80000, 50351d1 and
+                          230222f, stuck at 1 on link 10)
 sr_rep_link_verify_flip   Inverting from the verify rotation, which fails its
                           compare (FUSE_UNEXPECTED) before the length shows
+sr_rep_link_signature     From the program rotation with the payload length
+                          kept, so the signature ends the pass at the CRC:
+                          stuck at 1 over sparse literals and inverting over
+                          literals of seven ones at three links, and stuck at
+                          0 over a run of 256 and a last 1
 ========================= ====================================================
 
 Each of the first four runs the fault at a link near the tail, in the middle
