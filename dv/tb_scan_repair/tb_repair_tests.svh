@@ -1929,6 +1929,12 @@
     else rep_program($sformatf("fault %0d", index), expected, cycles);
     if (after_program) efuse.inject(fuse, FLAKY, 0);
     rep_reset_and_load($sformatf("fault %0d autoload", index), outcome, cycles);
+    if (kind == 6) begin
+      rep_check(rep_same(rep_pins_image(), image) || rep_same(rep_pins_image(), older) ||
+                rep_model.codec.is_zero(rep_pins_image()),
+                $sformatf("fault %0d: autoload applied pins%s, which the tester never loaded", index,
+                          rep_image_text(rep_pins_image())));
+    end
 
     // Verdict from what the tester sees
     reported_good = expected.result == int'(RES_OK) && outcome.result == int'(RES_OK) &&
