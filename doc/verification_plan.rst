@@ -674,8 +674,10 @@ each of seven classes, and prints its misses by class. The classes are a
 pre-blown, unblowable, weak, margin-weak or flaky fuse in the new session,
 stuck SRAM cells that the tester's repair analysis must cover, and a repair
 chain link that is stuck or inverting from the program or the verify
-rotation and released after the PROGRAM. sr_rep_campaign_small runs a
-fixed-seed subset of four faults of each class in ``make test``.
+rotation and released after the PROGRAM. After a chain link fault the
+autoload must apply the new repair, the older one or a cleared chain, whatever
+the PROGRAM reported. sr_rep_campaign_small runs a fixed-seed subset of four
+faults of each class in ``make test``.
 
 15 Formal proofs and mutants
 ============================
