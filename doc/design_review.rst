@@ -466,4 +466,4 @@ and the tests written for the second found the fourth. Each was fixed.
      - An image that changes between rotations without changing the payload length passed every check. With a link stuck at 1 from the verify rotation, the verify pass's extra pulses turned the fuses into a valid session of an image that was never loaded, PROGRAM ended OK, and the next autoload applied it (46 of 4,000 such images in the reference model)
      - High
      - Each rotation folds its image into a CRC-16 signature, and the CRC segment of the program and verify passes is taken only when its signature equals the size pass's. Otherwise IMAGE_CHANGED ends the command before the CRC, so the session fails its CRC at the next autoload
-     - SIGNATURE_TESTS
+     - sr_rep_link_verify_stuck (the case above), sr_rep_link_signature (same-length changes in the program rotation), repair_ctrl_image_changed_program and repair_ctrl_image_changed_verify with their second seeds, the chain link class of the repair campaign, which also fails any autoload that applies an image the tester never loaded

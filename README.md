@@ -213,6 +213,12 @@ Features:
   with fit check, a program pass and a verify pass at margin with re-pulses
   up to MAX_PULSES, and a failing fuse address. READ_FUSE, CHAIN_ACCESS and
   CHAIN_RELEASE, one command at a time.
+- Every PROGRAM rotation is checked against the size pass by its payload
+  length and a CRC-16 image signature, so a defective repair register ends
+  the command with IMAGE_CHANGED, never pulses a fuse past the sized session
+  and leaves no valid session of an image that was never loaded.
+- A busy watchdog on the fuse port. After its timeout the command gives no
+  further read or pulse, and the fuse stream is off between commands.
 - Sessions coded as zero runs of 1 to 256 and 8-bit literals in 9 fuses, with
   a CRC-8 header check and a CRC-16 over the session.
 
@@ -223,11 +229,11 @@ five cores, four SRAMs of 27 bits, 256 or 1,024 fuses) unless stated:
 |---|---|---|---|
 | Bus throughput and latency | one word a cycle, one cycle per node | 1.000 words a cycle, N_CORES + 2 cycles, at every width | `make test` (sr_net_targets_*) |
 | Shifts per frame | exactly one per enabled node | exactly one in every frame of every test top | `make test` (sr_net_targets_*) |
-| Autoload time | 1.05 x (CHAIN_BITS x apply passes + fuse words read x (T_FUSE_ACC + 1)) + 64 | 143 of 209 cycles, 509 of 641 at 1,024 fuses, 1,212 of 1,328 at full size, 1,011 of 1,112 at full size with T_FUSE_ACC 1 | `make test` (sr_rep_autoload_time*, repair_ctrl_*dense_list, repair_ctrl_*check_pass) |
+| Autoload time | 1.05 x (CHAIN_BITS x apply passes + fuse words read x (T_FUSE_ACC + 1)) + 64 | 140 of 203 cycles, 489 of 609 at 1,024 fuses, 1,212 of 1,323 at full size. Worst layouts at the reference sizes: 1,012 of 1,111 with a passing session and 136 of 198 without one at T_FUSE_ACC 1, 1,079 of 1,185 and 201 of 265 at T_FUSE_ACC 2 | `make test` (sr_rep_autoload_time*, sr_rep_autoload_bound_acc1, sr_rep_autoload_bound_acc2, repair_ctrl_*dense_list, repair_ctrl_*check_pass) |
 | PROGRAM time | 1.05 x (pulses x (PULSE_WIDTH + recovery) + PROG_SETUP + 3 x CHAIN_BITS + fuse words read x (T_FUSE_ACC + 1)) + 64 | met at one pulse, with a dense image, at the reset pulse width and at full size. Missed with 450 pulses of 6 cycles: 7,451 of 7,393 cycles (known issue) | `make test` (sr_rep_program_time*, repair_ctrl_full_program) |
 | Repair campaign, 1,169 single faults in seven classes (fuse faults, SRAM cells, chain links) | no wrong repair reported as good | 0 missed: 492 repaired, 677 ended in an error status (every one of the 167 chain link faults) | `make campaign` (campaign-repair) |
 | Protocol model of the framing | no error within five minutes | 150,212 states in 34 s, no error | `make model` |
-| Clock, full-size build | 64 MHz, slow corner | +1.330 ns worst setup slack (+0.230 ns by the layout estimate), 23,169 cells, 3,841 flops, 363,630 um2 | `make synth` (synth-scan_repair) |
+| Clock, full-size build | 64 MHz, slow corner | +0.640 ns worst setup slack by the layout estimate (+1.869 ns with an ideal clock), 23,275 cells, 3,874 flops, 365,940 um2 | `make synth` (synth-scan_repair) |
 
 The full-size build (BUS_WIDTH 16, four cores of 16 chains, 32 SRAMs of 27
 bits, 2,048 fuses) is synthesized by `make synth`. The checks that run on
@@ -240,7 +246,7 @@ equivalence of the block's netlists have not been run.
 | Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue) |
 | Mutants of the block's own table | `make mutants` | 26 of 30 rows killed, four survivors listed as known issues |
 | Line and branch coverage of the block | `make coverage` | 98.2% of line points, 97.6% of branch points of the block's RTL, 29 of 29 cover points (the block's 10 included), no exclusion |
-| Formal proofs | `make formal` | four full proofs: packet framing of two nodes, one shift per frame, one owner of the repair chain, pulses only with the enable inside PROGRAM. Pulse addresses and the autoload bound are not yet in the proof set |
+| Formal proofs | `make formal` | six full proofs: packet framing of two nodes, one shift per frame, one owner of the repair chain, pulses only with the enable inside PROGRAM, pulses only inside the session sized by the first rotation whatever the chain returns, and the fuse stream off with no read open between passes. The autoload bound is not in the proof set |
 
 ## Directory layout
 
