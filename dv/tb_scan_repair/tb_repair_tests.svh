@@ -2019,6 +2019,7 @@
       "sr_rep_autoload_time":        rep_test_autoload_time();
       "sr_rep_campaign_small":       rep_test_campaign(0, 24);
       "sr_rep_campaign":             rep_test_campaign_plusargs();
+      "sr_rep_timeout_sweep":        rep_test_timeout_sweep();
       default:                       known = 1'b0;
     endcase
     if (known) rep_finish();

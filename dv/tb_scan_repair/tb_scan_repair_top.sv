@@ -432,6 +432,7 @@ module tb_scan_repair_top #(
 
   `include "tb_sn_tests.svh"
   `include "tb_repair_tests.svh"
+  `include "tb_repair_timeout_tests.svh"
 
   initial begin
     wait (repair_start);
