@@ -603,6 +603,20 @@ command result and refusal, commands during commands and during the
 autoload, both resets during commands, pulses and each autoload pass, and a
 full SRAM repair flow from injected faults to the autoload after a reset.
 
+The watchdog sweeps (sr_rep_timeout_sweep*) run on tops with a fuse watchdog
+of 2, 3, 4 and 256 cycles. A clean PROGRAM gives the timing of the fuse pins,
+and busy is then held high from each cycle of three windows in turn: the
+last three pulses of the program pass to the fourth verify read, the re-pulse
+of a weak fuse, and the last strobe of the command. Busy is released in the
+cycle after the program enable falls. The model expects BUSY_TIMEOUT when a
+strobe of the clean run falls after the first stuck cycle and OK otherwise.
+Each point checks the result, FUSE_END, the pulses given, the fall of the
+program enable, that no strobe follows the first stuck cycle, and the LOAD
+that follows. The sweeps run every pulse width from the macro's shortest and
+every recovery below the watchdog on a session whose CRC is zero, so that
+the program pass ends waiting for its encoder, and one width on an ordinary
+session.
+
 14 Targets
 ==========
 
