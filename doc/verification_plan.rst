@@ -612,7 +612,8 @@ cycle after the program enable falls. The model expects BUSY_TIMEOUT when a
 strobe of the clean run falls after the first stuck cycle and OK otherwise.
 Each point checks the result, FUSE_END, the pulses given, the fall of the
 program enable, that no strobe follows the first stuck cycle, and the LOAD
-that follows. The sweeps run every pulse width from the macro's shortest and
+that follows. The points of the first window are run again with the LOAD
+written as soon as STATUS reads idle. The sweeps run every pulse width from the macro's shortest and
 every recovery below the watchdog on a session whose CRC is zero, so that
 the program pass ends waiting for its encoder, and one width on an ordinary
 session.

@@ -204,7 +204,7 @@
   endtask
 
   // LOAD after the PROGRAM, against the model's reading of the fuses
-  task automatic rep_timeout_load(bit_list older, bit_list newer, string what);
+  task automatic rep_timeout_load(bit_list older, bit_list newer, string what, bit write = 1'b1);
     load_outcome outcomes[$];
     load_outcome outcome;
     longint      cycles;
@@ -216,7 +216,7 @@
       rep_check(rep_same(outcomes[0].image, older) || rep_same(outcomes[0].image, newer),
                 $sformatf("%s: model applies neither session (%s)", what, outcomes[0].describe()));
     end
-    rep_command(CMD_LOAD);
+    if (write) rep_command(CMD_LOAD);
     repeat (2) @(negedge clk);
     rep_wait_valid(cycles);
     rep_wait_idle(cycles);
@@ -227,12 +227,13 @@
   // of its program enable, and is released in the cycle after the enable
   // falls.
   task automatic rep_timeout_point(bit_list older, bit_list newer, int weak_fuse, rep_timeline_t clean,
-                                   int stuck, string name, output bit passed, output int expiry);
+                                   int stuck, string name, bit quick, output bit passed, output int expiry);
     program_outcome planned;
     logic    [31:0] value;
     longint         rise;
     longint         finish;
     longint         fall;
+    longint         load_cycle;
     int             errors_before;
     int             macro_errors;
     int             allowed;
@@ -242,7 +243,7 @@
     bit             timeout;
     string          what;
 
-    what          = $sformatf("%s, busy stuck at %0d", name, stuck);
+    what          = $sformatf("%s, busy stuck at %0d%s", name, stuck, quick ? ", LOAD when idle" : "");
     errors_before = rep_errors;
     rep_timeout_setup(older, newer, weak_fuse, what);
 
@@ -288,20 +289,33 @@
       end
     join_none
 
-    // Result, FUSE_END, pulses and pins
-    rep_wait_idle(finish, 4 * WATCHDOG_LIMIT + 20000);
-    rep_program_open = 1'b0;
-    rep_read(REG_RESULT, value);
-    rep_check(value[7:0] == 8'(timeout ? RES_BUSY_TIMEOUT : RES_OK) && value[11:8] == 4'(CMD_PROGRAM),
-              $sformatf("%s: PROGRAM result %s, expected %s", what, result_name(int'(value[7:0])),
-                        timeout ? "BUSY_TIMEOUT" : "OK"));
-    rep_read(REG_FUSE_END, value);
-    rep_check(int'(value[15:0]) == rep_session_end,
-              $sformatf("%s: FUSE_END %0d, expected %0d past the session", what, value[15:0], rep_session_end));
+    // Result and FUSE_END, or a LOAD written as soon as STATUS reads idle, so
+    // that it meets any read still open. RESULT and FUSE_END then come from
+    // the LOAD.
+    if (quick) begin
+      rep_wait_idle(finish, 4 * WATCHDOG_LIMIT + 20000);
+      rep_program_open = 1'b0;
+      rep_command(CMD_LOAD);
+      load_cycle = rep_cycle;
+    end else begin
+      rep_wait_idle(finish, 4 * WATCHDOG_LIMIT + 20000);
+      rep_program_open = 1'b0;
+      rep_read(REG_RESULT, value);
+      rep_check(value[7:0] == 8'(timeout ? RES_BUSY_TIMEOUT : RES_OK) && value[11:8] == 4'(CMD_PROGRAM),
+                $sformatf("%s: PROGRAM result %s, expected %s", what, result_name(int'(value[7:0])),
+                          timeout ? "BUSY_TIMEOUT" : "OK"));
+      rep_read(REG_FUSE_END, value);
+      rep_check(int'(value[15:0]) == rep_session_end,
+                $sformatf("%s: FUSE_END %0d, expected %0d past the session", what, value[15:0], rep_session_end));
+      rep_check(rep_same(rep_pins_image(), newer), $sformatf("%s: pins changed by PROGRAM", what));
+      repeat (40) @(negedge clk);
+      load_cycle = rep_cycle;
+    end
+
+    // Pulses and the program enable
     rep_check(fuse_prog_en === 1'b0, $sformatf("%s: program enable high after the PROGRAM", what));
     rep_check(rep_pulse_fuses.size() == pulses_given,
               $sformatf("%s: %0d pulses, expected %0d", what, rep_pulse_fuses.size(), pulses_given));
-    rep_check(rep_same(rep_pins_image(), newer), $sformatf("%s: pins changed by PROGRAM", what));
 
     // The enable falls at the timeout: after WATCHDOG_LIMIT cycles of busy
     // outside a pulse, and within that wait after the first refused strobe
@@ -319,12 +333,10 @@
                           fall - rise, next_strobe));
     end
 
-    // No strobe after the first stuck cycle until the next command
-    repeat (40) @(negedge clk);
-    rep_trace_on = 1'b0;
+    // No strobe after the first stuck cycle until the LOAD takes effect
     late_strobes = 0;
     foreach (rep_trace_strobes[i]) begin
-      if (rep_trace_strobes[i].cycle > rise + stuck) begin
+      if (rep_trace_strobes[i].cycle > rise + stuck && rep_trace_strobes[i].cycle < load_cycle) begin
         late_strobes++;
         if (late_strobes == 1) begin
           rep_check(1'b0, $sformatf("%s: %s of fuse %0d at cycle %0d, program enable fell at %0d", what,
@@ -344,7 +356,8 @@
     // LOAD of what the fuses hold
     rep_model.key_ok   = 1'b0;
     rep_model.fuse_end = rep_session_end;
-    rep_timeout_load(older, newer, {what, ", LOAD"});
+    rep_timeout_load(older, newer, {what, ", LOAD"}, !quick);
+    rep_trace_on = 1'b0;
 
     passed = rep_errors == errors_before;
     expiry = timeout && fall >= 0 ? int'(fall - rise) : -1;
@@ -392,8 +405,9 @@
     rep_timeout_load(older, newer, {name, ", clean run, LOAD"});
     if (rep_errors != clean_errors) return;
 
-    // Last three pulses to the fourth verify read, around the re-pulse, and
-    // the last strobe, which a stuck busy after it no longer meets
+    // Last three pulses to the fourth verify read, also with the LOAD written
+    // when idle, then around the re-pulse, and around the last strobe, which
+    // a stuck busy after it no longer meets
     last_strobe = int'(clean.strobes[clean.strobes.size()-1].cycle);
     windows.push_back(int'(clean.strobes[clean.handover-3].cycle) - REP_TIMEOUT_REACH - 2);
     windows.push_back(int'(clean.strobes[clean.handover+3].cycle) + 2);
@@ -408,13 +422,15 @@
     last          = -1;
     for (int w = 0; w < windows.size(); w += 2) begin
       for (int stuck = windows[w] > last ? windows[w] : last + 1; stuck <= windows[w+1]; stuck++) begin
-        rep_timeout_point(older, newer, weak_fuse, clean, stuck, name, passed, expiry);
-        if (w == 0 && expiry >= 0) begin
-          offset = expiry - int'(clean.strobes[clean.handover].cycle);
-          if (!(offset inside {offsets})) offsets.push_back(offset);
+        for (int quick = 0; quick < (w == 0 ? 2 : 1); quick++) begin
+          rep_timeout_point(older, newer, weak_fuse, clean, stuck, name, quick[0], passed, expiry);
+          if (w == 0 && !quick && expiry >= 0) begin
+            offset = expiry - int'(clean.strobes[clean.handover].cycle);
+            if (!(offset inside {offsets})) offsets.push_back(offset);
+          end
+          points++;
+          if (!passed) failed++;
         end
-        points++;
-        if (!passed) failed++;
         last = stuck;
       end
     end
