@@ -434,6 +434,7 @@ module tb_scan_repair_top #(
   `include "tb_repair_tests.svh"
   `include "tb_repair_bound_tests.svh"
   `include "tb_repair_chain_fault_tests.svh"
+  `include "tb_repair_timeout_tests.svh"
 
   initial begin
     wait (repair_start);

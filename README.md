@@ -170,8 +170,9 @@ The items of the scan and repair block follow the engine's.
 | Mutant M23 | Its line, the margin of a sweep read, was merged into the margin line of every new read (M30) when the sequencer was split, so 29 of the 31 rows run. |
 | Coverage exclusions | The exclusion check of `make coverage` runs only the unit testbenches of the units that hold exclusions, so a pragma whose item only another testbench reaches goes unnoticed. |
 | PROGRAM time at the shortest pulses | With 450 pulses of 6 cycles PROGRAM takes 7,451 cycles against a bound of 7,393, because each pulse costs one cycle beyond its width and recovery. Longer pulses meet the bound. |
-| Mutant survivors S02, S04, S14, S19 | Four rows of the scan and repair table survive their tests, and none is waived or proved equivalent yet. |
-| Pulse address of a defective chain | Nothing in the program pass stops a pulse past the sized session if the chain returns a different image between rotations. An assertion checks it in simulation. |
+| Mutant survivors S14, S19 | Two rows of the scan and repair table, both in the encoder's flush, survive their tests. S02 is now caught by the busy timeout test of the controller. S04_STATE |
+| Repair chain not read back | The autoload applies the decoded image without reading the chain back, so a repair register with a defective shift path during an autoload gives a wrong repair with OK. PROGRAM catches such a register (IMAGE_CHANGED). |
+| CRC chance of a changed image | A session left by IMAGE_CHANGED is skipped by its CRC-16, so a changed image is applied only on a chance CRC match (about one in 65,536), and a change that keeps both length and signature is not detected. Reasoned from the widths, not seen in any test. |
 
 ## Scan and repair block
 
