@@ -451,7 +451,7 @@ and the tests written for the second found the fourth. Each was fixed.
      - The last pulse of the program pass times out in the cycle in which the encoder's last segment is done (WATCHDOG_LIMIT 4, a session CRC of zero, busy stuck high from that pulse on). The restart of the verify reads wins over the timeout, three fuse reads go out after BUSY_TIMEOUT, and the fuse stream stays on into the next command, where a stale word can meet the next LOAD
      - High
      - The timeout wins over a stream restart in the same cycle, in the load and the program passes, and stops the stream. No pass leaves the stream on or a read in flight when it goes idle, and no read or pulse follows a timeout
-     - repair_ctrl_timeout_at_verify (fails on the RTL before the fix), TIMEOUT_TESTS, sr_stream_idle (make formal, full proof), a_stream_idle bound into every top-level test
+     - repair_ctrl_timeout_at_verify (fails on the RTL before the fix), sr_rep_timeout_sweep_wd2 and sr_rep_timeout_sweep_wd4 (busy stuck from every cycle around the end of the program pass and a re-pulse, fail on the RTL before the fix), sr_rep_timeout_sweep_wd3 and sr_rep_timeout_sweep, sr_stream_idle (make formal, full proof), a_stream_idle bound into every top-level test
    * - R10
      - A repair chain link that turns stuck or inverting after the size rotation gives the program rotation a longer token stream. The program pass pulsed every fuse of it, past the end of the sized session (up to 338 pulses where 53 were due), so the next LOAD met a broken header and every later PROGRAM was refused
      - High

@@ -1438,10 +1438,12 @@ any break of them as a protocol error.
   cycle, and it falls no earlier than PROG_HOLD cycles after the last pulse
   and never during one. Reads are allowed while the program enable is high.
 * The macro holds ``i_fuse_busy`` high during a pulse and for its recovery
-  after it. No read or pulse starts while busy is high. If busy stays high for
-  WATCHDOG_LIMIT cycles of a wait, the watchdog ends the command with
-  BUSY_TIMEOUT and lowers the program enable at once. The command gives no
-  read or pulse after its timeout.
+  after it. A read or pulse starts only after a cycle with busy low, so a
+  busy that rises without a pulse can meet a strobe in its first cycle. If
+  busy stays high for WATCHDOG_LIMIT cycles of a wait, the watchdog ends the
+  command with BUSY_TIMEOUT and lowers the program enable at once. The
+  command gives no read or pulse after its timeout, and BUSY falls once it
+  has completed its chain rotation (section 20.2).
 * Every fuse address is below FUSE_BITS, and no address ever wraps.
   ``o_fuse_addr`` and ``o_fuse_margin`` have a meaning only while a read
   strobe, its access time or a pulse runs. They are not reset.
