@@ -253,7 +253,7 @@ def main():
         print(f"no test {result.row['id']}: {result.detail}")
     for result in killed:
         if result.row["id"] in waived:
-            print(f"waived but killed {result.row['id']}: take it off {args.waivers}")
+            print(f"waived but killed {result.row['id']}: take it off {WAIVERS}")
     print(f"{len(dropped)} not built or line gone, {len(survivors) - len(open_survivors)} waived survivors")
     print(f"{len(killed)} killed, {len(survivors)} survived")
     return 1 if open_survivors or missing or proof_problems else 0
