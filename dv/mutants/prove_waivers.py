@@ -6,10 +6,12 @@
 
 proofs.list gives every waived row its eqy file and the parameter sets to
 prove. The gold and gate designs are the package and the row's file without
-their concurrent assertions, with the fault put into the gate. The eqy file
-holds the matching and the strategy, and the script writes the two design
-sections in front of it. A parameter set passes only when eqy ends with PASS,
-so a partition that fails, stays unknown or runs out of time fails the proof.
+their concurrent assertions, with the fault put into the gate. A row whose
+fault is masked only by a parent names that parent and its file list, and
+then every file of the list is read. The eqy file holds the matching and the
+strategy, and the script writes the two design sections in front of it. A
+parameter set passes only when eqy ends with PASS, so a partition that fails,
+stays unknown or runs out of time fails the proof.
 """
 
 import argparse
@@ -61,8 +63,9 @@ def read_names(path):
 
 
 def read_proofs(path):
-    """Row id to (eqy file, parameter sets). A set is NAME=VALUE words joined
-    by commas, and '-' stands for the defaults."""
+    """Row id to (eqy file, boundary, parameter sets). The boundary is None
+    for the row's own module, or TOP:FILE_LIST. A set is NAME=VALUE words
+    joined by commas, and '-' stands for the defaults."""
     proofs = {}
     if not os.path.exists(path):
         return proofs
@@ -72,16 +75,37 @@ def read_proofs(path):
             if not line or line.startswith("#"):
                 continue
             words = line.split()
-            proofs[words[0]] = (words[1], words[2:] or ["-"])
+            boundary = None
+            if len(words) > 2 and ":" in words[2] and "=" not in words[2]:
+                boundary = words.pop(2)
+            proofs[words[0]] = (words[1], boundary, words[2:] or ["-"])
     return proofs
+
+
+def read_file_list(root, path):
+    with open(os.path.join(root, path), encoding="utf-8") as handle:
+        return [line.strip() for line in handle
+                if line.strip() and not line.strip().startswith(("#", "//", "+", "-"))]
+
+
+def design_scope(root, row, boundary):
+    """(top, sources, problem) of the proof."""
+    if boundary is None:
+        return os.path.splitext(os.path.basename(row["file"]))[0], [PACKAGE, row["file"]], ""
+    top, file_list = boundary.split(":", 1)
+    if not os.path.exists(os.path.join(root, file_list)):
+        return top, [], f"{file_list} is missing"
+    sources = read_file_list(root, file_list)
+    if row["file"] not in sources:
+        return top, sources, f"{row['file']} is not in {file_list}"
+    return top, sources, ""
 
 
 # -----------------------------------------------------------------------------
 # One parameter set
 # -----------------------------------------------------------------------------
-def prepare(root, row, work):
+def prepare(root, row, sources, work):
     """Gold and gate sources below work. Returns an empty string or the problem."""
-    sources = [PACKAGE, row["file"]]
     for side in ("gold", "gate"):
         for path in sources:
             target = os.path.join(work, side, path)
@@ -103,14 +127,14 @@ def prepare(root, row, work):
     return ""
 
 
-def write_config(root, row, eqy_file, parameters, work):
-    top = os.path.splitext(os.path.basename(row["file"]))[0]
+def write_config(root, top, sources, eqy_file, parameters, work):
     overrides = "" if parameters == "-" else " ".join(
         f"-G {setting}" for setting in parameters.split(","))
     text = ""
     for side in ("gold", "gate"):
+        files = " ".join(f"{side}/{path}" for path in sources)
         text += (f"[{side}]\n"
-                 f"read_slang {side}/{PACKAGE} {side}/{row['file']} --top {top} {overrides}\n"
+                 f"read_slang {files} --top {top} {overrides}\n"
                  f"prep -top {top}\n\n")
     with open(os.path.join(root, eqy_file), encoding="utf-8") as handle:
         text += handle.read()
@@ -134,7 +158,7 @@ def run_eqy(config, work, log_path, jobs, timeout):
             return None, True
 
 
-def prove(root, row, eqy_file, parameters, log_dir, jobs, timeout):
+def prove(root, row, eqy_file, boundary, parameters, log_dir, jobs, timeout):
     name = f"{row['id']}_{parameters.replace('=', '_').replace(',', '_')}".rstrip("_-")
     proof = Proof(row["id"], parameters)
     work = os.path.join(log_dir, name)
@@ -145,11 +169,15 @@ def prove(root, row, eqy_file, parameters, log_dir, jobs, timeout):
     if not os.path.exists(os.path.join(root, eqy_file)):
         proof.detail = f"{eqy_file} is missing"
         return proof
-    problem = prepare(root, row, work)
+    top, sources, problem = design_scope(root, row, boundary)
     if problem:
         proof.detail = problem
         return proof
-    config = write_config(root, row, eqy_file, parameters, work)
+    problem = prepare(root, row, sources, work)
+    if problem:
+        proof.detail = problem
+        return proof
+    config = write_config(root, top, sources, eqy_file, parameters, work)
 
     start = time.monotonic()
     try:
@@ -192,9 +220,9 @@ def prove_waivers(root, row_ids, log_dir, jobs, timeout):
         elif row_id not in entries:
             problems.append(f"{row_id} is waived without a proof in {PROOFS}")
         else:
-            eqy_file, parameter_sets = entries[row_id]
+            eqy_file, boundary, parameter_sets = entries[row_id]
             for parameters in parameter_sets:
-                proof = prove(root, rows[row_id], eqy_file, parameters, log_dir, jobs, timeout)
+                proof = prove(root, rows[row_id], eqy_file, boundary, parameters, log_dir, jobs, timeout)
                 print(f"proof {row_id} {parameters}: {proof.status}, {proof.partitions} partitions, "
                       f"{proof.seconds:.0f} s {proof.detail}", flush=True)
                 proofs.append(proof)
