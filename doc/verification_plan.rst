@@ -422,8 +422,8 @@ cycles before to 3 after a point measured in an undisturbed run. M11 is
 caught by the preempt test at T_ACC 4, M19 by the arbiter test at T_ACC 4,
 and M31 (the wrapper's refused flag set in every locked cycle) by the wrapper
 test. M29, the controller's link reset counter counting up, is the one waived
-row. It is proved equivalent by eqy for N_MACROS 1 to 4 as part of ``make
-mutants``, and its waiver lapses when a proof does not pass.
+row of this table. It is proved equivalent by eqy for N_MACROS 1 to 4 as part
+of ``make mutants``, and its waiver lapses when a proof does not pass.
 
 9 Netlist sign-off
 ==================
@@ -628,4 +628,9 @@ chain node exactly while access is held and no strobe reaches it otherwise
 PROGRAM (sr_program_pulse). The pulse addresses and the autoload time bound
 are not in the proof set. The mutant table of the block has 30 rows drawn
 by shuf over its units, half in control logic, and ``make mutants`` runs
-them with the engine's rows.
+them with the engine's rows. S04, which sets the margin select of the
+register file's fuse request to 1 while that request is low, is the block's
+one waived row. The controller's request mux passes that margin only with the
+request, so eqy proves the controller equal to its mutant, with every
+register matched, at CHAIN_BITS and FUSE_BITS of 6 and 64, 864 and 2048, and
+65,535 and 65,535.
