@@ -422,8 +422,8 @@ cycles before to 3 after a point measured in an undisturbed run. M11 is
 caught by the preempt test at T_ACC 4, M19 by the arbiter test at T_ACC 4,
 and M31 (the wrapper's refused flag set in every locked cycle) by the wrapper
 test. M29, the controller's link reset counter counting up, is the one waived
-row. It is proved equivalent by eqy for N_MACROS 1 to 4 as part of ``make
-mutants``, and its waiver lapses when a proof does not pass.
+row of this table. It is proved equivalent by eqy for N_MACROS 1 to 4 as part
+of ``make mutants``, and its waiver lapses when a proof does not pass.
 
 9 Netlist sign-off
 ==================
@@ -697,19 +697,24 @@ faults of each class in ``make test``.
 15 Formal proofs and mutants
 ============================
 
-``make formal`` proves six properties of the block at small sizes, each a full
-proof by k-induction: two chained parsers at BUS_WIDTH 8 agree on every word's
-meaning one cycle apart under any stream, gaps, failing headers and resets
-(sr_framing); a scan node shifts exactly once per frame and never outside a
-SCAN payload (sr_scan_shift); the repair chain follows the repair chain node
-exactly while access is held and no strobe reaches it otherwise
+``make formal`` proves six properties of the block at small sizes, each a
+full proof by k-induction: two chained parsers at BUS_WIDTH 8 agree on every
+word's meaning one cycle apart under any stream, gaps, failing headers and
+resets (sr_framing); a scan node shifts exactly once per frame and never
+outside a SCAN payload (sr_scan_shift); the repair chain follows the repair
+chain node exactly while access is held and no strobe reaches it otherwise
 (sr_chain_owner); pulses come only with the program enable and inside a
-PROGRAM (sr_program_pulse); the fuse stream is off and no stream read is open
-while no LOAD or PROGRAM pass runs and in the last cycle of one
+PROGRAM (sr_program_pulse); the fuse stream is off and no stream read is
+open while no LOAD or PROGRAM pass runs and in the last cycle of one
 (sr_stream_idle); and every pulse request and pin pulse lies at or above
-FUSE_END and below the session end fixed by the size pass, whatever image the
-chain returns in the later rotations (sr_pulse_address). The last two are also
-bound as assertions into every top-level test. The autoload time bound is not
-in the proof set. The mutant table of the block has 30 rows drawn by shuf over
-its units, half in control logic, and ``make mutants`` runs them with the
-engine's rows.
+FUSE_END and below the session end fixed by the size pass, whatever image
+the chain returns in the later rotations (sr_pulse_address). The last two
+are also bound as assertions into every top-level test. The autoload time
+bound is not in the proof set. The mutant table of the block has 30 rows
+drawn by shuf over its units, half in control logic, and ``make mutants``
+runs them with the engine's rows. S04, which sets the margin select of the
+register file's fuse request to 1 while that request is low, is the block's
+one waived row. The controller's request mux passes that margin only with
+the request, so eqy proves the controller equal to its mutant, with every
+register matched, at CHAIN_BITS and FUSE_BITS of 6 and 64, 864 and 2048, and
+65,535 and 65,535.
