@@ -170,7 +170,7 @@ The items of the scan and repair block follow the engine's.
 | Mutant M23 | Its line, the margin of a sweep read, was merged into the margin line of every new read (M30) when the sequencer was split, so 29 of the 31 rows run. |
 | Coverage exclusions | The exclusion check of `make coverage` runs only the unit testbenches of the units that hold exclusions, so a pragma whose item only another testbench reaches goes unnoticed. |
 | PROGRAM time at the shortest pulses | With 450 pulses of 6 cycles PROGRAM takes 7,451 cycles against a bound of 7,393, because each pulse costs one cycle beyond its width and recovery. Longer pulses meet the bound. |
-| Mutant survivors S14, S19 | Two rows of the scan and repair table, both in the encoder's flush, survive their tests. S02 is now caught by the busy timeout test of the controller. S04_STATE |
+| Mutant survivors S14, S19 | Two rows of the scan and repair table, both in the encoder's flush, survive their tests. S02 is now caught by the busy timeout test of the controller, and S04 is proved equivalent and waived. |
 | Repair chain not read back | The autoload applies the decoded image without reading the chain back, so a repair register with a defective shift path during an autoload gives a wrong repair with OK. PROGRAM catches such a register (IMAGE_CHANGED). |
 | CRC chance of a changed image | A session left by IMAGE_CHANGED is skipped by its CRC-16, so a changed image is applied only on a chance CRC match (about one in 65,536), and a change that keeps both length and signature is not detected. Reasoned from the widths, not seen in any test. |
 
@@ -245,7 +245,7 @@ equivalence of the block's netlists have not been run.
 |---|---|---|
 | Lint and elaboration check of the third build | `make lint`, `make elab` | clean |
 | Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue) |
-| Mutants of the block's own table | `make mutants` | 26 of 30 rows killed, four survivors listed as known issues |
+| Mutants of the block's own table | `make mutants` | MUTANTS_SR |
 | Line and branch coverage of the block | `make coverage` | 98.2% of line points, 97.6% of branch points of the block's RTL, 29 of 29 cover points (the block's 10 included), no exclusion |
 | Formal proofs | `make formal` | six full proofs: packet framing of two nodes, one shift per frame, one owner of the repair chain, pulses only with the enable inside PROGRAM, pulses only inside the session sized by the first rotation whatever the chain returns, and the fuse stream off with no read open between passes. The autoload bound is not in the proof set |
 
@@ -282,7 +282,7 @@ versions, and which tool runs each step, are listed in `tools/README.rst`.
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | Every unit and top-level test, with the targets measured, after the header build check (`make sw-check`) |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
-| `make mutants` | The committed mutant table against its tests, and the equivalence proof of the waived row |
+| `make mutants` | The committed mutant table against its tests, and the equivalence proofs of the waived rows |
 | `make formal` | Formal proofs at small sizes |
 | `make coverage` | Line and branch coverage of the RTL over every test, the cover points and the exclusion check |
 | `make synth` | Full-size synthesis and timing of each shipped build (not in CI) |
