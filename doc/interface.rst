@@ -1626,8 +1626,8 @@ holds for every PROGRAM that passes the size pass, also for BUSY_TIMEOUT
 before the first pulse. A watchdog expiry in the cycle of a failing compare
 or of IMAGE_CHANGED gives BUSY_TIMEOUT, and FAIL_ADDR then holds the fuse of
 that failure. The session is not applied to the chain, because the update
-stages already hold it. A rotation that a failure cuts short is completed, so a sound chain holds
-the captured image when the command ends.
+stages already hold it. A rotation that a failure cuts short is completed,
+so a sound chain holds the captured image when the command ends.
 
 20.3 Other commands
 -------------------
