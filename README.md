@@ -244,9 +244,9 @@ equivalence of the block's netlists have not been run.
 | Check | Make target | State |
 |---|---|---|
 | Lint and elaboration check of the third build | `make lint`, `make elab` | clean |
-| Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue) |
-| Mutants of the block's own table | `make mutants` | MUTANTS_SR |
-| Line and branch coverage of the block | `make coverage` | 98.2% of line points, 97.6% of branch points of the block's RTL, 29 of 29 cover points (the block's 10 included), no exclusion |
+| Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue), 501 tests in all |
+| Mutants of the block's own table | `make mutants` | 27 of 30 rows killed, S04 proved equivalent and waived, S14 and S19 listed as known issues |
+| Line and branch coverage of the block | `make coverage` | 98.3% of line points (235 of 239), 97.6% of branch points (332 of 340) of the block's RTL, 29 of 29 cover points (the block's 10 included), no exclusion |
 | Formal proofs | `make formal` | six full proofs: packet framing of two nodes, one shift per frame, one owner of the repair chain, pulses only with the enable inside PROGRAM, pulses only inside the session sized by the first rotation whatever the chain returns, and the fuse stream off with no read open between passes. The autoload bound is not in the proof set |
 
 ## Directory layout
