@@ -778,8 +778,9 @@ defined in the table below.
    * - Refusal and clear refused
      - The refusal wins, the flag stays set
    * - APB write whose lock changes between its setup and access phase
-     - The lock in the access phase decides. PSLVERR, the refused flag and
-       the effect agree
+     - The lock in the access phase decides. PSLVERR and the effect agree,
+       and so does the refused flag for configuration writes and NEW_COMMAND
+       (section 7.3)
    * - AHB address or data phase, or APB setup or access phase, meeting reset
      - AHB ERROR, APB PSLVERR, no effect
 
