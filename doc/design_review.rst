@@ -227,7 +227,7 @@ The cases are listed below.
    * - 3
      - The WIR lock changes between the setup and access phases of a configuration write, NEW_COMMAND or spare map write
      - Low
-     - Specification: the lock of the access phase decides, and PSLVERR, the refused flag and the effect agree
+     - Specification: the lock of the access phase decides. PSLVERR and the effect agree, and so does the refused flag for configuration writes and NEW_COMMAND
      - apb_regs_directed_rand
    * - 4
      - A read of the log head, the log count or OVERFLOW meets a push
