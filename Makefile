@@ -77,7 +77,7 @@ help:
 	@echo "make sw-check      build the register driver as C and C++ (part of make test)"
 	@echo "make elab          synthesis elaboration check of every shipped build"
 	@echo "make mutants       run the mutant table rows of the enabled units"
-	@echo "make mutants-proofs equivalence proofs of the waived mutant rows only"
+	@echo "make mutants-proofs equivalence proofs of the waived and proved mutant rows only"
 	@echo "make mutants-draw UNITS='a b' [MUTANT_TESTS='a=test']"
 	@echo "                   draw mutant rows for units not yet drawn; MUTANT_TABLE,"
 	@echo "                   MUTANT_PREFIX and MUTANT_SHUF=1 start a table drawn by shuf"

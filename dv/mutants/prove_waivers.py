@@ -1,17 +1,18 @@
 #!/usr/bin/env python3
 # =============================================================================
-# prove_waivers.py: equivalence proofs of the waived mutants
+# prove_waivers.py: equivalence proofs of waived and proved mutants
 # =============================================================================
-"""Prove each waived mutant equivalent to the design with eqy.
+"""Prove the waived mutants and every other row with a proof equivalent.
 
-proofs.list gives every waived row its eqy file and the parameter sets to
-prove. The gold and gate designs are the package and the row's file without
-their concurrent assertions, with the fault put into the gate. A row whose
-fault is masked only by a parent names that parent and its file list, and
-then every file of the list is read. The eqy file holds the matching and the
-strategy, and the script writes the two design sections in front of it. A
-parameter set passes only when eqy ends with PASS, so a partition that fails,
-stays unknown or runs out of time fails the proof.
+proofs.list gives every waived row, and any other row held to be equivalent,
+its eqy file and the parameter sets to prove. The gold and gate designs are
+the package and the row's file without their concurrent assertions, with the
+fault put into the gate. A row whose fault is masked only by a parent names
+that parent and its file list, and then every file of the list is read. The
+eqy file holds the matching and the strategy, and the script writes the two
+design sections in front of it. A parameter set passes only when eqy ends
+with PASS, so a partition that fails, stays unknown or runs out of time fails
+the proof.
 """
 
 import argparse
@@ -216,7 +217,7 @@ def prove_waivers(root, row_ids, log_dir, jobs, timeout):
     problems = []
     for row_id in row_ids:
         if row_id not in rows:
-            problems.append(f"{row_id} is waived but in no mutant table")
+            problems.append(f"{row_id} is waived or proved but in no mutant table")
         elif row_id not in entries:
             problems.append(f"{row_id} is waived without a proof in {PROOFS}")
         else:
@@ -238,11 +239,11 @@ def main():
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
-    waived = read_names(os.path.join(root, WAIVERS))
-    if not waived:
-        print("no mutant is waived, so there is nothing to prove")
+    rows = set(read_names(os.path.join(root, WAIVERS))) | set(read_proofs(os.path.join(root, PROOFS)))
+    if not rows:
+        print("no mutant is waived or has a proof, so there is nothing to prove")
         return 0
-    proofs, problems = prove_waivers(root, sorted(waived), os.path.join(root, args.log_dir),
+    proofs, problems = prove_waivers(root, sorted(rows), os.path.join(root, args.log_dir),
                                      args.jobs, args.timeout)
     for problem in problems:
         print(problem)

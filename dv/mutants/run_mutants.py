@@ -21,6 +21,10 @@ TABLES = ["dv/mutants/mutants.tsv", "dv/mutants/scan_repair.tsv"]
 TABLES_ORDER = {"M": 0, "S": 1}
 ENABLED = "dv/mutants/enabled.list"
 WAIVERS = "dv/mutants/waivers.list"
+CARRIED = "dv/mutants/carried.list"
+
+# Waived rows allowed in each table
+WAIVER_LIMIT = 2
 
 KILLED = "KILLED"
 SURVIVED = "SURVIVED"
@@ -139,6 +143,7 @@ def main():
 
     rows = []
     drawn = set()
+    table_of = {}
     for table in TABLES:
         table_path = os.path.join(root, table)
         if not os.path.exists(table_path):
@@ -150,6 +155,7 @@ def main():
             print(f"{len(broken)} rows of {table} do not have {len(COLUMNS)} fields")
             return 1
         rows.extend(table_rows)
+        table_of.update({row["id"]: table for row in table_rows})
         drawn |= drawn_units(table_path)
     undrawn = sorted(set(enabled) - drawn)
     if undrawn:
@@ -159,17 +165,39 @@ def main():
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     waived = run_tests.read_names(os.path.join(root, WAIVERS))
-    if len(waived) > 2:
-        print(f"{WAIVERS} waives {len(waived)} mutants, and at most two may be waived")
+    strangers = sorted(set(waived) - set(table_of))
+    if strangers:
+        print(f"{WAIVERS} names rows of no table: {' '.join(strangers)}")
         return 1
+    for table in TABLES:
+        table_waived = sorted(name for name in waived if table_of[name] == table)
+        if len(table_waived) > WAIVER_LIMIT:
+            print(f"{WAIVERS} waives {len(table_waived)} rows of {table} ({' '.join(table_waived)}), "
+                  f"and at most {WAIVER_LIMIT} may be waived in a table")
+            return 1
     unreasoned = [name for name, reason in waived.items() if not reason]
     if unreasoned:
         print(f"waivers without a reason: {' '.join(unreasoned)}")
         return 1
-    unproved = sorted(set(waived) - set(read_proofs(os.path.join(root, PROOFS))))
+    proof_entries = read_proofs(os.path.join(root, PROOFS))
+    unproved = sorted(set(waived) - set(proof_entries))
     if unproved:
         print(f"waivers without a proof in {PROOFS}: {' '.join(unproved)}")
         return 1
+
+    # A row whose line is gone or that no longer builds names the row that
+    # carries its fault on the line doing its job now, or '-' and the reason
+    # its logic has left the design
+    carried = {}
+    for name, note in run_tests.read_names(os.path.join(root, CARRIED)).items():
+        words = note.split(None, 1)
+        carrier = words[0] if words else ""
+        if name not in table_of or not carrier or (carrier != "-" and carrier not in table_of) \
+                or len(words) < 2:
+            print(f"{CARRIED}: '{name} {note}' needs a row of a table, its carrier row or '-', "
+                  f"and a reason")
+            return 1
+        carried[name] = (carrier, words[1])
 
     tests = {test.name: test for test in run_tests.load_tests(root) if not test.problem}
     log_dir = os.path.join(root, args.log_dir)
@@ -197,18 +225,20 @@ def main():
                                               args.build, log_dir, args.timeout),
             rows)
 
-        # A waiver holds only while its equivalence proof passes
-        waived_rows = sorted(row["id"] for row in rows if row["id"] in waived)
-        print(f"proving {len(waived_rows)} waived mutants equivalent")
-        proofs, proof_problems = prove_waivers(root, waived_rows, os.path.join(log_dir, "proofs"),
+        # A waiver holds only while its equivalence proof passes. Every other
+        # row with a proof is proved too, so that no claim of equivalence
+        # stands unchecked.
+        proved_rows = sorted(row["id"] for row in rows if row["id"] in waived or row["id"] in proof_entries)
+        print(f"proving {len(proved_rows)} mutants equivalent")
+        proofs, proof_problems = prove_waivers(root, proved_rows, os.path.join(log_dir, "proofs"),
                                                args.jobs, args.proof_timeout)
     except KeyboardInterrupt:
         print("interrupted")
         return 130
     results.sort(key=lambda result: (TABLES_ORDER.get(result.row["id"][0], 9), int(result.row["id"][1:])))
-    proved = {row_id for row_id in waived
-              if any(proof.row_id == row_id for proof in proofs)
-              and all(proof.status == "PASS" for proof in proofs if proof.row_id == row_id)}
+    proved = {row_id for row_id in {proof.row_id for proof in proofs}
+              if all(proof.status == "PASS" for proof in proofs if proof.row_id == row_id)}
+    failed_proofs = [proof for proof in proofs if proof.status != "PASS"]
 
     # Table
     print("")
@@ -226,10 +256,15 @@ def main():
     survivors = [result for result in results if result.status in NOT_KILLED]
     # A survivor listed as a known issue is reported but does not fail the run
     known = run_tests.read_names(os.path.join(root, run_tests.KNOWN_ISSUES))
+    waived_survivors = [result for result in survivors
+                        if result.row["id"] in waived and result.row["id"] in proved]
     open_survivors = [result for result in survivors
-                      if result.row["id"] not in proved and result.row["id"] not in known]
+                      if result not in waived_survivors and result.row["id"] not in known]
     dropped = [result for result in results if result.status in (NO_BUILD, LINE_GONE)]
+    uncarried = [result for result in dropped if result.row["id"] not in carried]
     missing = [result for result in results if result.status == NO_TEST]
+    status_of = {result.row["id"]: result.status for result in results}
+    proved_killed = [result for result in killed if result.row["id"] in proved]
 
     print("")
     for proof in proofs:
@@ -238,25 +273,54 @@ def main():
     for problem in proof_problems:
         print(f"proof problem: {problem}")
     for result in survivors:
-        if result.row["id"] in proved:
-            note = f"waived, proved equivalent: {waived[result.row['id']]}"
-        elif result.row["id"] in waived:
+        row_id = result.row["id"]
+        if row_id in waived and row_id in proved:
+            note = f"waived, proved equivalent: {waived[row_id]}"
+        elif row_id in waived:
             note = "waived, but its equivalence proof did not pass"
-        elif result.row["id"] in known:
-            note = f"known issue: {known[result.row['id']]}"
+        elif row_id in known and row_id in proved:
+            note = f"proved equivalent, not waived, known issue: {known[row_id]}"
+        elif row_id in known:
+            note = f"known issue: {known[row_id]}"
         else:
             note = "not waived"
-        print(f"survivor {result.row['id']}: {result.row['old']}  ->  {result.row['new']}  ({note})")
+        print(f"survivor {row_id}: {result.row['old']}  ->  {result.row['new']}  ({note})")
     for result in dropped:
-        print(f"leaves the table {result.row['id']}: {result.status}, {result.detail}")
+        row_id = result.row["id"]
+        if row_id in carried:
+            carrier, reason = carried[row_id]
+            if carrier == "-":
+                print(f"leaves the table {row_id}: {result.status}, its logic has left the design: {reason}")
+            else:
+                print(f"carried {row_id}: {result.status}, its fault runs as {carrier} "
+                      f"({status_of.get(carrier, 'not run')}): {reason}")
+        else:
+            print(f"leaves the table {row_id}: {result.status}, {result.detail}, and {CARRIED} "
+                  f"names no carrier row or reason")
     for result in missing:
         print(f"no test {result.row['id']}: {result.detail}")
     for result in killed:
         if result.row["id"] in waived:
             print(f"waived but killed {result.row['id']}: take it off {WAIVERS}")
-    print(f"{len(dropped)} not built or line gone, {len(survivors) - len(open_survivors)} waived survivors")
+    for result in proved_killed:
+        print(f"proved equivalent but killed {result.row['id']}: the proof or the test is wrong")
+
+    # Counts of each table, then of both
+    print("")
+    for table in TABLES:
+        mine = [result for result in results if table_of[result.row["id"]] == table]
+        if not mine:
+            continue
+        print(f"{os.path.basename(table)}: {len(mine)} rows, "
+              f"{sum(result in killed for result in mine)} killed, "
+              f"{sum(result in waived_survivors for result in mine)} waived and proved equivalent, "
+              f"{sum(result in survivors and result not in waived_survivors for result in mine)} other survivors, "
+              f"{sum(result in dropped for result in mine)} not built or line gone")
+    print(f"{len(dropped)} not built or line gone ({len(dropped) - len(uncarried)} carried or retired), "
+          f"{len(waived_survivors)} waived survivors, {len(proofs) - len(failed_proofs)} of {len(proofs)} proofs passed")
     print(f"{len(killed)} killed, {len(survivors)} survived")
-    return 1 if open_survivors or missing or proof_problems else 0
+    failed = open_survivors or missing or proof_problems or failed_proofs or uncarried or proved_killed
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
