@@ -12,6 +12,8 @@ dv/model/zmb_efuse_model.sv
 dv/unit/repair_ctrl/repair_model_pkg.sv
 dv/unit/repair_ctrl/repair_codec_bench.sv
 dv/unit/repair_ctrl/tb_repair_codec.sv
+dv/unit/repair_ctrl/repair_codec_flush_bench.sv
+dv/unit/repair_ctrl/tb_repair_codec_flush.sv
 dv/unit/repair_ctrl/tb_repair_ctrl.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_full.sv
 dv/unit/repair_ctrl/tb_repair_ctrl_fast.sv
