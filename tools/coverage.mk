@@ -24,7 +24,8 @@ COVERAGE_BLOCKS  ?= scan_repair=rtl/scan_repair.f
 # for minutes are built at -O1.
 COVERAGE_OPT     ?= -O0
 COVERAGE_OPT_FOR ?= tb_campaign=-O1 tb_dedicated_campaign=-O1 tb_dedicated_top=-O1 \
-                    tb_dedicated_tacc4=-O1 tb_controller_top=-O1 tb_result_diag=-O1
+                    tb_dedicated_tacc4=-O1 tb_controller_top=-O1 tb_result_diag=-O1 \
+                    tb_repair_codec_flush=-O1
 
 # Solver of randomize() in the coverage builds. Verilator hands every call with
 # constraints to an external solver, and Yices answers the testbench's calls
