@@ -43,6 +43,7 @@ PROVED_LINE = re.compile(r"Successfully proved equivalence of partition")
 class Proof:
     row_id: str
     parameters: str
+    file: str = ""
     status: str = "ERROR"
     seconds: float = 0.0
     partitions: int = 0
@@ -64,9 +65,10 @@ def read_names(path):
 
 
 def read_proofs(path):
-    """Row id to (eqy file, boundary, parameter sets). The boundary is None
-    for the row's own module, or TOP:FILE_LIST. A set is NAME=VALUE words
-    joined by commas, and '-' stands for the defaults."""
+    """Row id to a list of (proof file, boundary, parameter sets), one for each
+    line of the row. The boundary is None for the row's own module, or
+    TOP:FILE_LIST. A set is NAME=VALUE words joined by commas, and '-' stands
+    for the defaults."""
     proofs = {}
     if not os.path.exists(path):
         return proofs
@@ -79,7 +81,7 @@ def read_proofs(path):
             boundary = None
             if len(words) > 2 and ":" in words[2] and "=" not in words[2]:
                 boundary = words.pop(2)
-            proofs[words[0]] = (words[1], boundary, words[2:] or ["-"])
+            proofs.setdefault(words[0], []).append((words[1], boundary, words[2:] or ["-"]))
     return proofs
 
 
@@ -161,7 +163,7 @@ def run_eqy(config, work, log_path, jobs, timeout):
 
 def prove(root, row, eqy_file, boundary, parameters, log_dir, jobs, timeout):
     name = f"{row['id']}_{parameters.replace('=', '_').replace(',', '_')}".rstrip("_-")
-    proof = Proof(row["id"], parameters)
+    proof = Proof(row["id"], parameters, eqy_file)
     work = os.path.join(log_dir, name)
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -205,8 +207,101 @@ def prove(root, row, eqy_file, boundary, parameters, log_dir, jobs, timeout):
 
 
 # -----------------------------------------------------------------------------
+# Fault never reached
+# -----------------------------------------------------------------------------
+# A harness that binds to the unmutated design asserts that, in every state
+# reachable from reset, the faulty line is either not evaluated or evaluated
+# where its new text gives the value of its old text. The mutant then takes the
+# same next state as the design in every cycle, so the two are equivalent. The
+# proof is a full proof by k-induction, and the row's line must still read its
+# old text.
+UNREACHED_DEPTH = 3
+
+
+def prove_unreached(root, row, harness, boundary, parameters, log_dir, timeout):
+    name = f"{row['id']}_{os.path.splitext(os.path.basename(harness))[0]}_" \
+           f"{parameters.replace('=', '_').replace(',', '_')}".rstrip("_-")
+    proof = Proof(row["id"], parameters, harness)
+    work = os.path.join(log_dir, name)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    proof.log = os.path.join(log_dir, f"{name}.log")
+
+    if not os.path.exists(os.path.join(root, harness)):
+        proof.detail = f"{harness} is missing"
+        return proof
+    top, sources, problem = design_scope(root, row, boundary)
+    if problem:
+        proof.detail = problem
+        return proof
+
+    # The fault is put into a scratch copy only to see that its line is there
+    scratch = os.path.join(work, "gate")
+    problem = prepare(root, row, sources, work)
+    shutil.rmtree(scratch, ignore_errors=True)
+    if problem:
+        proof.detail = problem
+        return proof
+    shutil.copy(os.path.join(root, harness), os.path.join(work, "gold"))
+    files = [os.path.basename(path) for path in sources] + [os.path.basename(harness)]
+    for path in sources:
+        shutil.move(os.path.join(work, "gold", path), os.path.join(work, "gold", os.path.basename(path)))
+
+    harness_top = os.path.splitext(os.path.basename(harness))[0]
+    overrides = "" if parameters == "-" else " ".join(
+        f"-G {setting}" for setting in parameters.split(","))
+    config = os.path.join(work, "proof.sby")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write("[options]\nmode prove\n"
+                     f"depth {UNREACHED_DEPTH}\n\n"
+                     "[engines]\nsmtbmc yices\n\n"
+                     "[script]\n"
+                     f"read_slang --no-implicit-memories {' '.join(files)} --top {harness_top} {overrides}\n"
+                     f"prep -top {harness_top}\n\n"
+                     "[files]\n" + "".join(f"gold/{path}\n" for path in files))
+
+    start = time.monotonic()
+    try:
+        with open(proof.log, "w", encoding="utf-8") as log:
+            process = subprocess.Popen(["sby", "-f", "-d", "run", config], cwd=work, stdout=log,
+                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                       start_new_session=True)
+            try:
+                code, timed_out = process.wait(timeout=timeout), False
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code, timed_out = None, True
+    except OSError as error:
+        proof.detail = f"sby cannot start: {error}"
+        return proof
+    proof.seconds = time.monotonic() - start
+    with open(proof.log, encoding="utf-8", errors="replace") as handle:
+        text = handle.read()
+    done = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
+    proof.partitions = 1 if re.search(r"successful proof by k-induction", text) else 0
+    if timed_out:
+        proof.status = "TIMEOUT"
+        proof.detail = f"no answer after {timeout} s"
+    elif done and done.group(1) == "PASS" and code == 0 and proof.partitions:
+        proof.status = "PASS"
+    elif done:
+        proof.status = done.group(1)
+        proof.detail = f"sby exit code {code}, see {os.path.relpath(proof.log, root)}"
+    else:
+        proof.detail = f"sby exit code {code} without a result, see {os.path.relpath(proof.log, root)}"
+    return proof
+
+
+# -----------------------------------------------------------------------------
 # Every waived row
 # -----------------------------------------------------------------------------
+def proof_extent(proof_file, proof):
+    if proof_file.endswith(".sv"):
+        return "k-induction" if proof.partitions else "no k-induction"
+    return f"{proof.partitions} partitions"
+
+
 def prove_waivers(root, row_ids, log_dir, jobs, timeout):
     """Proofs of the given waived rows. Returns (proofs, problems)."""
     rows = {row["id"]: row for table in TABLES if os.path.exists(os.path.join(root, table))
@@ -221,12 +316,17 @@ def prove_waivers(root, row_ids, log_dir, jobs, timeout):
         elif row_id not in entries:
             problems.append(f"{row_id} is waived without a proof in {PROOFS}")
         else:
-            eqy_file, boundary, parameter_sets = entries[row_id]
-            for parameters in parameter_sets:
-                proof = prove(root, rows[row_id], eqy_file, boundary, parameters, log_dir, jobs, timeout)
-                print(f"proof {row_id} {parameters}: {proof.status}, {proof.partitions} partitions, "
-                      f"{proof.seconds:.0f} s {proof.detail}", flush=True)
-                proofs.append(proof)
+            for proof_file, boundary, parameter_sets in entries[row_id]:
+                for parameters in parameter_sets:
+                    if proof_file.endswith(".sv"):
+                        proof = prove_unreached(root, rows[row_id], proof_file, boundary, parameters,
+                                                log_dir, timeout)
+                    else:
+                        proof = prove(root, rows[row_id], proof_file, boundary, parameters, log_dir,
+                                      jobs, timeout)
+                    print(f"proof {row_id} {os.path.basename(proof_file)} {parameters}: {proof.status}, "
+                          f"{proof_extent(proof_file, proof)}, {proof.seconds:.0f} s {proof.detail}", flush=True)
+                    proofs.append(proof)
     return proofs, problems
 
 

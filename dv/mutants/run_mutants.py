@@ -14,7 +14,7 @@ from dataclasses import dataclass
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
 import run_tests  # noqa: E402
 from draw_mutants import COLUMNS, apply_row, drawn_units, read_table  # noqa: E402
-from prove_waivers import PROOFS, prove_waivers, read_proofs  # noqa: E402
+from prove_waivers import PROOFS, proof_extent, prove_waivers, read_proofs  # noqa: E402
 
 # The flash BIST engine's table and the scan and repair block's own table
 TABLES = ["dv/mutants/mutants.tsv", "dv/mutants/scan_repair.tsv"]
@@ -268,8 +268,8 @@ def main():
 
     print("")
     for proof in proofs:
-        print(f"proof {proof.row_id} {proof.parameters}: {proof.status}, {proof.partitions} "
-              f"partitions, {proof.seconds:.0f} s {proof.detail}")
+        print(f"proof {proof.row_id} {os.path.basename(proof.file)} {proof.parameters}: {proof.status}, "
+              f"{proof_extent(proof.file, proof)}, {proof.seconds:.0f} s {proof.detail}")
     for problem in proof_problems:
         print(f"proof problem: {problem}")
     for result in survivors:
