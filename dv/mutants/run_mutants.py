@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_mutants.py: run the mutant table against its tests
+# run_mutants.py: run the mutant tables against their tests
 # =============================================================================
 
 import argparse
