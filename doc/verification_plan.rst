@@ -394,28 +394,48 @@ The figures of the release run are given in section 11.
 8 Mutants
 =========
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the repository and runs the test that the row names. A mutant is killed when
-the test fails, an assertion fires or the cycle watchdog ends the run. A
-build error or a wall-clock time-out is no kill.
+``make mutants`` applies each row of the engine's table
+(``dv/mutants/mutants.tsv``) and of the scan and repair block's table
+(``dv/mutants/scan_repair.tsv``) to a copy of the repository and runs the
+test that the row names. A mutant is killed when the test fails, an
+assertion fires or the cycle watchdog ends the run. A build error or a
+wall-clock time-out is no kill. The target prints the counts of each table
+and of both.
 
 Rows M01 to M30 were drawn once by ``dv/mutants/draw_mutants.py`` with seed
-1, half on control lines. A row leaves the run only when it does not build
-or its line is gone, and later draws only add rows. ``make
+1, half on control lines. Later draws only add rows. ``make
 mutants-draw-more`` draws such rows over units already drawn. ``shuf`` picks
 each line and then its fault, reading a byte stream made from the seed, and
-lines that a row already names are left out. The line of M03 was removed
-when an abort that meets a preempted erase was changed to park the erase
-first, so M03 is reported as line gone. M31 was drawn by ``shuf`` with seed
-2 over the control lines of the 17 drawn units to take its place.
+lines that a row already names are left out. M31 was drawn by ``shuf`` with
+seed 2 over the control lines of the 17 drawn units, after the line of M03
+was removed.
 
-When the sequencer was split into three modules, its rows followed their
-lines into the new files with their faults unchanged. Four of those lines
-now stand for several old ones: M05 and M13 raise program and erase for
-every pulse on the pin side, M26 returns every failing sweep word to its
-check, and M30 sets the margin of every new read. The line of M23, the
-margin of a sweep read, was merged into the line of M30, so M23 is reported
-as line gone and 29 of the 31 rows run.
+No fault of either table has been rewritten and no row has been drawn
+again. Rows followed their lines when code moved, with their old and new
+text unchanged, and the test column of M01, M03, M06, M11, M13, M15, M19,
+M20, M22, M25, M26, M28 and M30 in this table, and of S02, S09, S12, S20 and
+S28 in the block's table, was changed to a test that reaches the fault.
+
+A row whose line is gone, or that no longer builds, fails the run unless
+``dv/mutants/carried.list`` names the row that carries its fault on the line
+now doing its job, or gives the reason its logic has left the design. Two
+rows of this table are carried. The line of M03, which lowered the mass
+erase flag in the abort branch of the wait state, was removed when an abort
+that meets a preempted erase was made to park the erase first. Every raised
+erase now leaves that branch through the release strobe of the pin block,
+and M32 holds the mass erase flag on that line. The line of M23, the margin
+of a sweep read started ahead of the check, was merged into the line that
+sets the margin of every new read when the sequencer was split into three
+modules. M33 puts the fault of M23 on that line with the test of M23, so it
+is the fault of M30 with another test. M03 and M23 were run again at the
+last commits that held their lines, and both were killed by their tests
+(``erase_mass without erase`` and ``record of a finished command``), so
+neither was a survivor when its line went.
+
+When the sequencer was split, four of the lines that rows follow came to
+stand for several old ones: M05 and M13 raise program and erase for every
+pulse on the pin side, M26 returns every failing sweep word to its check, and
+M30 sets the margin of every new read.
 
 M13 and M28 are caught by sweep tests that step an abort or preempt from 6
 cycles before to 3 after a point measured in an undisturbed run. M11 is
@@ -423,7 +443,10 @@ caught by the preempt test at T_ACC 4, M19 by the arbiter test at T_ACC 4,
 and M31 (the wrapper's refused flag set in every locked cycle) by the wrapper
 test. M29, the controller's link reset counter counting up, is the one waived
 row of this table. It is proved equivalent by eqy for N_MACROS 1 to 4 as part
-of ``make mutants``, and its waiver lapses when a proof does not pass.
+of ``make mutants``, and its waiver lapses when a proof does not pass. At
+most two rows of each table may be waived, each with its reason and a proof
+in ``dv/mutants/proofs.list``. A row that has a proof there but is not waived
+is proved in the same run, and a proof that does not pass fails the target.
 
 9 Netlist sign-off
 ==================
@@ -713,8 +736,24 @@ are also bound as assertions into every top-level test. The autoload time
 bound is not in the proof set. The mutant table of the block has 30 rows
 drawn by shuf over its units, half in control logic, and ``make mutants``
 runs them with the engine's rows. S04, which sets the margin select of the
-register file's fuse request to 1 while that request is low, is the block's
-one waived row. The controller's request mux passes that margin only with
-the request, so eqy proves the controller equal to its mutant, with every
-register matched, at CHAIN_BITS and FUSE_BITS of 6 and 64, 864 and 2048, and
-65,535 and 65,535.
+register file's fuse request to 1 while that request is low, is waived. The
+controller's request mux passes that margin only with the request, so eqy
+proves the controller equal to its mutant, with every register matched, at
+CHAIN_BITS and FUSE_BITS of 6 and 64, 864 and 2048, and 65,535 and 65,535.
+
+S14 and S19 sit in the encoder's flush, which sends a token still held when
+the last image bit has been taken. The last image bit always closes an open
+run, and a one-bit literal is left over only when that bit ends a run, whose
+token goes out in the same cycle. The flush therefore never finds a run (the
+branch of S19, which keeps the zero count, is never entered), and it runs
+only once that token is taken, with the output valid already set (S14 holds
+the valid instead of setting it). A harness bound to the unmutated encoder
+proves both facts by k-induction from reset, under any inputs, for
+CHAIN_BITS of 1, 6, 864 and 65,535, so neither line ever changes a value the
+design reaches. S14 is the block's second waived row. S19 is proved in the
+same run but listed as a known issue, because a table may waive at most two
+rows. The directed test repair_codec_flush drives every ending of the image
+at eight chain lengths with back-pressure, session segments, starts and
+resets around the last bit. It passes on the design and on both mutants. It
+holds o_done and o_session_done to two cycles after the last take, a bound of
+the test, not of the specification.

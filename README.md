@@ -93,7 +93,7 @@ T_ACC + 1 cycles.
 | Fault detection, 2,000 single faults, dedicated build | 98% | 100.00% in every class | `make campaign` |
 | Gate program disturb inside one word | every ordered bit pair | 5,112 of 5,112 pairs detected | `make test` (campaign_gpd_pairs) |
 | Line and branch coverage of the RTL | 90% | 99.4% of line points (466 of 469), 99.6% of branch points (492 of 494), 19 of 19 cover points | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most two waived | 28 of the 29 rows that run killed, M29 proved equivalent (31 rows, the lines of M03 and M23 gone) | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | 30 of the 31 rows that run killed, M29 proved equivalent and waived (33 rows, the lines of M03 and M23 gone, their faults run as M32 and M33) | `make mutants` |
 | Formal proofs | every job a full proof | 23 of 23 full proofs | `make formal` |
 | Protocol models | no error within five minutes | preempt 48,540 states in 36 s, result_stream 2,133 states in 1 s, no error | `make model` |
 | Clock, full-size shared build | 64 MHz, slow corner | +1.490 ns worst setup slack, 31,021 cells, 6,170 flops, 523,839 um2 | `make synth` |
@@ -165,12 +165,12 @@ The items of the scan and repair block follow the engine's.
 |---|---|
 | Full-size dedicated timing | The full-size dedicated build is timed by synthesis only (+1.490 ns). Layout runs it with one macro port. |
 | Reset length | The specification requires a reset of at least two cycles. A one-cycle reset from unknown power-up state leaves held macro pins unknown. |
-| Mutant draw | The first 30 rows were drawn by the draw script from a fixed seed, not with shuf. Later rows, from M31, are drawn with shuf. |
-| Mutant M03 | Its line was removed by the abort fix. M31, drawn later, takes its place. |
-| Mutant M23 | Its line, the margin of a sweep read, was merged into the margin line of every new read (M30) when the sequencer was split, so 29 of the 31 rows run. |
+| Mutant draw | The first 30 rows were drawn by the draw script from a fixed seed, not with shuf. M31 was drawn later with shuf. M32 and M33 were not drawn: they carry the faults of M03 and M23 on the lines that now do their jobs. |
+| Mutant M03 | Its line was removed by the abort fix, so the row cannot run. Its fault runs as M32 on the release strobe line that now lowers the mass erase flag. M31, drawn later, took its place in the draw. |
+| Mutant M23 | Its line, the margin of a sweep read, was merged into the margin line of every new read when the sequencer was split, so the row cannot run. Its fault runs there as M33, which is the fault of M30 with the test of M23. |
 | Coverage exclusions | The exclusion check of `make coverage` runs only the unit testbenches of the units that hold exclusions, so a pragma whose item only another testbench reaches goes unnoticed. |
 | PROGRAM time at the shortest pulses | With 450 pulses of 6 cycles PROGRAM takes 7,451 cycles against a bound of 7,393, because each pulse costs one cycle beyond its width and recovery. Longer pulses meet the bound. |
-| Mutant survivors S14, S19 | Two rows of the scan and repair table, both in the encoder's flush, survive their tests. S02 is now caught by the busy timeout test of the controller, and S04 is proved equivalent and waived. |
+| Mutant S19 | The row survives and is proved equivalent, because the run branch of the encoder's flush where it sits is never entered, but it is not waived, because the scan and repair table already waives S04 and S14 and a table may waive two. The unreachable branch stays in the RTL. |
 | Repair chain not read back | The autoload applies the decoded image without reading the chain back, so a repair register with a defective shift path during an autoload gives a wrong repair with OK. PROGRAM catches such a register (IMAGE_CHANGED). |
 | CRC chance of a changed image | A session left by IMAGE_CHANGED is skipped by its CRC-16, so a changed image is applied only on a chance CRC match (about one in 65,536), and a change that keeps both length and signature is not detected. Reasoned from the widths, not seen in any test. |
 
@@ -245,7 +245,7 @@ equivalence of the block's netlists have not been run.
 |---|---|---|
 | Lint and elaboration check of the third build | `make lint`, `make elab` | clean |
 | Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue), 501 tests in all |
-| Mutants of the block's own table | `make mutants` | 27 of 30 rows killed, S04 proved equivalent and waived, S14 and S19 listed as known issues |
+| Mutants of the block's own table | `make mutants` | 27 of 30 rows killed, S04 and S14 proved equivalent and waived, S19 proved equivalent and listed as a known issue |
 | Line and branch coverage of the block | `make coverage` | 98.3% of line points (235 of 239), 97.6% of branch points (332 of 340) of the block's RTL, 29 of 29 cover points (the block's 10 included), no exclusion |
 | Formal proofs | `make formal` | six full proofs: packet framing of two nodes, one shift per frame, one owner of the repair chain, pulses only with the enable inside PROGRAM, pulses only inside the session sized by the first rotation whatever the chain returns, and the fuse stream off with no read open between passes. The autoload bound is not in the proof set |
 
@@ -262,7 +262,7 @@ equivalence of the block's netlists have not been run.
 | `dv/campaign/` | ROM March run time, fault campaign and repair campaign |
 | `dv/model/` | Flash macro, eFuse macro, SRAM and core models |
 | `dv/protocol/` | Protocol models (Murphi) |
-| `dv/mutants/` | Mutant table and scripts |
+| `dv/mutants/` | Mutant tables, their proofs and scripts |
 | `dv/soak/` | Longer random runs of the soak |
 | `dv/gate/` | Gate-level testbenches of the layout builds |
 | `doc/` | Specification, design notes, verification plan, review table |
@@ -282,7 +282,7 @@ versions, and which tool runs each step, are listed in `tools/README.rst`.
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | Every unit and top-level test, with the targets measured, after the header build check (`make sw-check`) |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
-| `make mutants` | The committed mutant table against its tests, and the equivalence proofs of the waived rows |
+| `make mutants` | The committed mutant tables against their tests, and the equivalence proofs of the waived and proved rows |
 | `make formal` | Formal proofs at small sizes |
 | `make coverage` | Line and branch coverage of the RTL over every test, the cover points and the exclusion check |
 | `make synth` | Full-size synthesis and timing of each shipped build (not in CI) |
