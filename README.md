@@ -244,7 +244,7 @@ equivalence of the block's netlists have not been run.
 | Check | Make target | State |
 |---|---|---|
 | Lint and elaboration check of the third build | `make lint`, `make elab` | clean |
-| Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue), 501 tests in all |
+| Unit and top-level tests | `make test` | every test passes but sr_rep_program_time (known issue), 502 tests in all |
 | Mutants of the block's own table | `make mutants` | 27 of 30 rows killed, S04 and S14 proved equivalent and waived, S19 proved equivalent and listed as a known issue |
 | Line and branch coverage of the block | `make coverage` | 98.3% of line points (235 of 239), 97.6% of branch points (332 of 340) of the block's RTL, 29 of 29 cover points (the block's 10 included), no exclusion |
 | Formal proofs | `make formal` | six full proofs: packet framing of two nodes, one shift per frame, one owner of the repair chain, pulses only with the enable inside PROGRAM, pulses only inside the session sized by the first rotation whatever the chain returns, and the fuse stream off with no read open between passes. The autoload bound is not in the proof set |
