@@ -147,6 +147,35 @@ def write_config(root, top, sources, eqy_file, parameters, work):
     return config
 
 
+def kill_tree(pid):
+    """Kill a process and every process below it. The proof tools start some
+    of their solvers in sessions of their own, which a kill of the process
+    group would leave running."""
+    parents = {}
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                with open(f"/proc/{entry}/stat", encoding="utf-8") as handle:
+                    fields = handle.read().rsplit(")", 1)[1].split()
+                parents.setdefault(int(fields[1]), []).append(int(entry))
+            except (OSError, IndexError, ValueError):
+                continue
+    doomed = [pid]
+    index = 0
+    while index < len(doomed):
+        doomed.extend(parents.get(doomed[index], []))
+        index += 1
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except OSError:
+        pass
+    for victim in doomed:
+        try:
+            os.kill(victim, signal.SIGKILL)
+        except OSError:
+            pass
+
+
 def run_eqy(config, work, log_path, jobs, timeout):
     """Returns (exit code or None, timed out)."""
     with open(log_path, "w", encoding="utf-8") as log:
@@ -156,7 +185,7 @@ def run_eqy(config, work, log_path, jobs, timeout):
         try:
             return process.wait(timeout=timeout), False
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            kill_tree(process.pid)
             process.wait()
             return None, True
 
@@ -269,7 +298,7 @@ def prove_unreached(root, row, harness, boundary, parameters, log_dir, timeout):
             try:
                 code, timed_out = process.wait(timeout=timeout), False
             except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
+                kill_tree(process.pid)
                 process.wait()
                 code, timed_out = None, True
     except OSError as error:
@@ -304,6 +333,7 @@ def proof_extent(proof_file, proof):
 
 def prove_waivers(root, row_ids, log_dir, jobs, timeout):
     """Proofs of the given waived rows. Returns (proofs, problems)."""
+    log_dir = os.path.abspath(log_dir)
     rows = {row["id"]: row for table in TABLES if os.path.exists(os.path.join(root, table))
             for row in read_table(os.path.join(root, table))}
     entries = read_proofs(os.path.join(root, PROOFS))
