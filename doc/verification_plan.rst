@@ -747,10 +747,14 @@ run, and a one-bit literal is left over only when that bit ends a run, whose
 token goes out in the same cycle. The flush therefore never finds a run (the
 branch of S19, which keeps the zero count, is never entered), and it runs
 only once that token is taken, with the output valid already set (S14 holds
-the valid instead of setting it). A harness bound to the unmutated encoder
-proves both facts by k-induction from reset, under any inputs, for
-CHAIN_BITS of 1, 6, 864 and 65,535, so neither line ever changes a value the
-design reaches. S14 is the block's second waived row. S19 is proved in the
+the valid instead of setting it). Two proofs of each row run in ``make
+mutants``. eqy proves the encoder equal to its mutant, with the run, literal
+and valid registers unmatched so that PDR closes the loop between them. A
+harness bound to the unmutated encoder proves both facts by k-induction from
+reset under any inputs, so neither line ever changes a value the design
+reaches. Both take CHAIN_BITS of 1, 2, 7, 8, 9, 255, 256, 257, 864 and
+65,535, on both sides of the lengths where the state that the last bit can
+meet changes. S14 is the block's second waived row. S19 is proved in the
 same run but listed as a known issue, because a table may waive at most two
 rows. The directed test repair_codec_flush drives every ending of the image
 at eight chain lengths with back-pressure, session segments, starts and
