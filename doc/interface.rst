@@ -717,8 +717,10 @@ functional port there. Suspend, address, write data and margin are held
 until busy is low, so a pulse ends within the macro protocol. They are
 cleared on the edge after busy is seen low while the reset lasts. After a
 reset that ends earlier, each keeps its held value or is cleared, with read,
-program and erase low, until the next operation on that macro. The macro
-model records an aborted erase or program and the engine never resumes it.
+program and erase low, until the next operation on that macro or, in the
+shared variant, until the test channel moves to that macro (section 7.4).
+The macro model records an aborted erase or program and the engine never
+resumes it.
 After reset no operation and no functional read is issued until busy is low.
 
 A reset must hold ``i_rst_n`` low for at least two rising edges. The held

@@ -517,8 +517,9 @@ module tb_apb_regs;
     read_word(7'h3A);
     read_word(7'h30);
 
-    // Lock changing between the setup and the access phase: the access phase
-    // decides, and PSLVERR, the refused flag and the effect agree
+    // Lock changing between the setup and the access phase: the lock of the
+    // access phase decides, PSLVERR and the effect agree, and the refused
+    // flag agrees with them for configuration writes and NEW_COMMAND only
     macro = 2'd0;
     write_word(7'h30, 32'h0000_0F00);
     for (int unlock = 0; unlock < 2; unlock++) begin
